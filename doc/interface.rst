@@ -1,0 +1,674 @@
+===========================================
+Siwa-SAU Interface Specification
+===========================================
+
+1 Description
+=============
+
+Siwa-SAU is a synchronization and far-atomics unit for a cluster of 16 DSP
+cores and 4 accelerators. It contains 256 ticket locks with a now-serving
+broadcast, 32 KiB of banked memory for 32- and 64-bit far atomics, 32 timed
+doorbells per core, a fairness monitor and an APB register port. Every
+response, broadcast, interrupt and starvation flag appears on a cycle that
+this document fixes, so a testbench can check cycles as well as values.
+
+The block is synchronous to one clock (``clk_i``). It is shipped in two
+builds from one configuration struct (``sau_cfg_t`` in ``sau_pkg``):
+
+* The cluster build (``sau_cluster``) has 20 request ports, numbered 0 to 19.
+  Ports 0 to 15 belong to the DSP cores and ports 16 to 19 to the
+  accelerators. It drives the broadcast bus directly.
+* The fabric build (``sau_fabric``) has one request channel and one response
+  channel towards the cluster interconnect, with up to 32 source IDs.
+  Now-serving changes arrive as messages on the response channel.
+
+Throughout this document a requester is a port of the cluster build or a
+source ID of the fabric build. Requesters 0 to 15 are the DSP cores, which
+own the doorbells.
+
+1.1 Cycle convention
+--------------------
+
+Cycles are numbered by the rising edge that ends them. A handshake in cycle
+``t`` means that valid and ready are both high in cycle ``t`` and the
+transfer is taken at the edge that ends it. An output said to be high in
+cycle ``c`` is driven from a register loaded at the edge that ends cycle
+``c − 1``.
+
+1.2 Configuration
+-----------------
+
+The configuration constants are listed below. Formal runs use the reduced
+values in the last column.
+
+============================  ========  ========  ========
+Field                         Cluster   Fabric    Formal
+============================  ========  ========  ========
+``num_req``                   20        32        4
+``num_cores``                 16        16        2
+``num_locks``                 256       256       4
+``num_lock_banks``            4         4         2
+``ticket_bits``               8         8         4
+``num_mem_banks``             4         4         1
+``lanes_per_bank``            2         2         2
+``words_per_bank``            1,024     1,024     8
+``doorbells_per_core``        32        32        4
+``num_classes``               4         4         4
+``port_queue_depth``          4         2         2
+``release_queue_depth``       4         4         2
+``fabric_table_depth``        64        64        8
+``event_fifo_depth``          16        16        4
+``drain_quiet_cycles``        8         8         8
+``age_bits``                  10        10        6
+============================  ========  ========  ========
+
+2 Ports
+=======
+
+2.1 Cluster build
+-----------------
+
+The ports of ``sau_cluster`` are listed below. Vectors indexed by requester
+are packed arrays with requester 0 in the lowest position.
+
+=====================  =====  ====================  ===========================================
+Port                   Dir    Type                  Description
+=====================  =====  ====================  ===========================================
+``clk_i``              in     1                     Cluster clock
+``rst_ni``             in     1                     Block reset, active low (section 9.1)
+``req_rst_ni``         in     ``[20]``              Requester resets, active low (section 9.2)
+``req_valid_i``        in     ``[20]``              Request valid
+``req_ready_o``        out    ``[20]``              Request ready
+``req_i``              in     ``sau_req_t [20]``    Request
+``rsp_valid_o``        out    ``[20]``              Response valid, one cycle
+``rsp_o``              out    ``sau_rsp_t [20]``    Response
+``bcast_o``            out    ``sau_bcast_t [4]``   Broadcast lanes, one per lock bank
+``drain_req_o``        out    ``[20]``              Drain request to the L2
+``drain_ack_i``        in     ``[20]``              Drain acknowledgment from the L2
+``frame_pulse_i``      in     1                     Frame pulse, already synchronized
+``db_irq_o``           out    ``[16]``              Doorbell interrupt per DSP core
+``sup_irq_o``          out    1                     Supervisor interrupt
+``starve_o``           out    1                     Starvation flag (section 7)
+``psel_i``             in     1                     APB select
+``penable_i``          in     1                     APB enable
+``pwrite_i``           in     1                     APB write
+``paddr_i``            in     12                    APB address (byte)
+``pwdata_i``           in     32                    APB write data
+``pstrb_i``            in     4                     APB write strobes
+``pprot_i``            in     3                     APB protection (ignored)
+``prdata_o``           out    32                    APB read data
+``pready_o``           out    1                     APB ready
+``pslverr_o``          out    1                     APB error
+=====================  =====  ====================  ===========================================
+
+A response channel has no backpressure. The cluster wires ``bcast_o`` to
+every port.
+
+2.2 Fabric build
+----------------
+
+The fabric build replaces the request and response ports and the broadcast
+bus with the channels below. The other ports are those of the cluster build,
+with ``req_rst_ni``, ``drain_req_o`` and ``drain_ack_i`` sized for 32
+sources.
+
+=====================  =====  ======================  =========================================
+Port                   Dir    Type                    Description
+=====================  =====  ======================  =========================================
+``fab_req_valid_i``    in     1                       Request channel valid
+``fab_req_ready_o``    out    1                       Request channel ready
+``fab_req_i``          in     ``sau_fab_req_t``       Source, tag and request
+``fab_rsp_valid_o``    out    1                       Response channel valid
+``fab_rsp_ready_i``    in     1                       Response channel ready
+``fab_rsp_o``          out    ``sau_fab_rsp_t``       Response or now-serving message
+=====================  =====  ======================  =========================================
+
+The fabric build is described in section 8.
+
+3 Requests and responses
+========================
+
+3.1 Request fields
+------------------
+
+A request (``sau_req_t``) holds the fields below.
+
+==========  =====  ==============================================================
+Field       Bits   Meaning
+==========  =====  ==============================================================
+``op``      5      Opcode (section 3.2)
+``size64``  1      Memory operations: 1 for 64 bits, 0 for 32 bits
+``addr``    16     Byte address, lock number or doorbell selector
+``data``    64     Operand, swap value, new value of a compare-and-swap, arm time
+``cmp``     64     Compare value of a compare-and-swap
+==========  =====  ==============================================================
+
+A response (``sau_rsp_t``) holds a 4-bit ``status`` and 64 bits of ``data``.
+A refused request returns its status with ``data`` zero and changes no state.
+
+3.2 Opcodes
+-----------
+
+The opcodes and their targets are listed below. Any other value of ``op`` is
+answered with ``ST_BAD_OP``.
+
+===================  =====  ==========  ===================================================
+Opcode               Value  Target      Operation
+===================  =====  ==========  ===================================================
+``OP_FETCH_ADD``     0x00   memory      old + data
+``OP_FETCH_AND``     0x01   memory      old & data
+``OP_FETCH_OR``      0x02   memory      old | data
+``OP_FETCH_XOR``     0x03   memory      old ^ data
+``OP_SWAP``          0x04   memory      data
+``OP_CAS``           0x05   memory      data if old equals cmp, else old
+``OP_SMIN``          0x06   memory      signed minimum of old and data
+``OP_SMAX``          0x07   memory      signed maximum of old and data
+``OP_UMIN``          0x08   memory      unsigned minimum of old and data
+``OP_UMAX``          0x09   memory      unsigned maximum of old and data
+``OP_TAKE``          0x10   lock bank   take a ticket (section 5.2)
+``OP_RELEASE``       0x11   lock bank   release a held lock (section 5.3)
+``OP_CANCEL``        0x12   lock bank   cancel the requester's wait (section 5.6)
+``OP_DB_RING``       0x18   doorbell    set a doorbell pending
+``OP_DB_ARM``        0x19   doorbell    arm a doorbell with a time
+``OP_DB_DISARM``     0x1a   doorbell    disarm a doorbell
+``OP_DB_CLAIM``      0x1b   doorbell    read and clear a core's pending doorbells
+``OP_DB_ENABLE``     0x1c   doorbell    write a core's interrupt enable mask
+``OP_TIME_READ``     0x1d   doorbell    read the time base
+===================  =====  ==========  ===================================================
+
+3.3 Status codes
+----------------
+
+The status codes are listed below.
+
+=======================  =====  =================================================================
+Status                   Value  Meaning
+=======================  =====  =================================================================
+``ST_OK``                0x0    Done
+``ST_BAD_OP``            0x1    Unknown opcode
+``ST_MISALIGNED``        0x2    Memory address not aligned to the operation size
+``ST_RANGE``             0x3    Address, lock, core or doorbell out of range
+``ST_WAIT_BUSY``         0x4    Take refused: the requester's wait entry is busy
+``ST_OWN_LOCK``          0x5    Take refused: the requester owns the lock
+``ST_CANCEL_PENDING``    0x6    Take refused: a canceled ticket of this lock is still pending
+``ST_NOT_OWNER``         0x7    Release refused: the lock is held by another requester
+``ST_NOT_HELD``          0x8    Release refused: the lock is free or already releasing
+``ST_NO_WAIT``           0x9    Cancel refused: no wait on this lock
+``ST_IN_RESET``          0xa    Doorbell operation refused: the target core is in reset
+``ST_STALE``             0xb    Force-advance refused: lock free or serving value differs
+=======================  =====  =================================================================
+
+3.4 Decode and errors
+---------------------
+
+Every request is decoded when it enters its port queue. A request that can
+be refused without touching state goes to the error path. The checks are
+applied in the order below, and the first that fails gives the status.
+
+#. ``op`` is not in the table of section 3.2: ``ST_BAD_OP``.
+#. Memory operation with ``addr[15]`` set: ``ST_RANGE``.
+#. Memory operation not aligned (``addr[2:0]`` nonzero for 64 bits,
+   ``addr[1:0]`` nonzero for 32 bits): ``ST_MISALIGNED``.
+#. Lock operation with ``addr[15:8]`` nonzero or a lock number of
+   ``num_locks`` or more: ``ST_RANGE``.
+#. Doorbell operation other than ``OP_TIME_READ`` with ``addr[15:9]``
+   nonzero, a core of ``num_cores`` or more, or a doorbell of
+   ``doorbells_per_core`` or more: ``ST_RANGE``.
+
+The error path accepts a request in the first cycle in which it is at the
+head of its port queue and answers with the common latency.
+
+3.5 Address fields
+------------------
+
+The address is interpreted by target as shown below.
+
+===========  ===========================================================================
+Target       Fields of ``addr``
+===========  ===========================================================================
+memory       byte address ``addr[14:0]``; word ``w = addr[14:3]``; for 32 bits,
+             ``addr[2]`` selects the upper half of the word (little endian)
+lock bank    lock number ``addr[7:0]``; lock bank ``addr[1:0]``
+doorbell     doorbell ``addr[4:0]``, core ``addr[8:5]``; ``OP_DB_CLAIM`` and
+             ``OP_DB_ENABLE`` ignore the doorbell field; ``OP_TIME_READ`` ignores ``addr``
+===========  ===========================================================================
+
+Word ``w`` lies in memory bank ``w[1:0]``, lane ``w[2]`` of that bank and
+row ``w[11:3]``. The eight lanes are numbered ``w[2:0]``.
+
+4 Request path and timing
+=========================
+
+4.1 Port handshake
+------------------
+
+Each port is a valid/ready channel. The requester holds ``req_i`` stable
+while ``req_valid_i`` is high and ready is low. ``req_ready_o[r]`` is high
+when port queue ``r`` holds fewer than ``port_queue_depth`` requests and
+requester ``r`` is not in reset. A request taken in cycle ``t`` is at the
+head of its queue from cycle ``t + 1`` if the queue was empty, otherwise
+from the cycle after the request ahead of it is accepted.
+
+4.2 Targets and acceptance
+--------------------------
+
+Only the head of a port queue can be accepted, and it is accepted by exactly
+one target: a memory lane, a lock bank, the doorbell unit or the error path.
+Requests of one requester are therefore accepted in program order, one per
+cycle at most. Every target answers in cycle ``a + 4`` when it accepted in
+cycle ``a``, so responses of one requester return in program order and never
+two in one cycle. With no contention a request taken in cycle ``t`` is
+accepted in ``t + 1`` and answered in ``t + 5``.
+
+The arbitration rules are:
+
+* Each memory lane accepts one request per cycle. It picks among the heads
+  that address it by round robin: the search starts at the requester after
+  the one it last accepted, starting at requester 0 after reset.
+* The doorbell unit accepts one request per cycle by the same round robin
+  over the heads that address it.
+* The error path accepts every erroneous head at once.
+* Each lock bank accepts at most one event per cycle by age, then requester
+  (section 4.3).
+
+4.3 Lock-bank order
+-------------------
+
+The events offered to lock bank ``b`` in a cycle are:
+
+* port heads holding a lock operation on bank ``b``;
+* for each requester, its oldest release completion on bank ``b``
+  (section 5.4);
+* the supervisor command (section 10.3) when it names a lock of bank ``b``.
+
+Each event carries a timestamp: for a port head, the first cycle in which it
+is the head; for a release completion, the cycle after its drain
+acknowledgment; for the supervisor command, the first cycle in which it is
+offered. The bank accepts the event with the earliest timestamp. Ties go to
+the lower requester number, with the supervisor counting as requester
+``num_req``, and between a requester's own completion and port head, to the
+completion. Timestamps older than ``2^age_bits − 1`` cycles count as equal
+to each other.
+
+A release at a port head is offered only while its requester's release
+queue has room (section 5.4). A head that is not offered, and an event
+offered to a busy bank, keeps its timestamp and waits without holding up
+other requesters.
+
+A lock bank is busy while it runs a serving advance (section 5.5). It
+accepts no event in a busy cycle.
+
+5 Ticket locks
+==============
+
+5.1 Lock state
+--------------
+
+Lock ``l`` lives in lock bank ``l mod 4``. Each lock holds the counters
+``next`` and ``serving`` (8 bits, counting modulo 256), an owner and a
+state, which is one of:
+
+* FREE: ``serving`` equals ``next`` and there is no owner.
+* HELD: the owner holds ticket ``serving``.
+* RELEASING: the owner has released and its drain is outstanding.
+
+Each requester has one wait entry (FREE, WAITING or CANCELED, with a lock
+and ticket) and one canceled record (FREE or CANCELED, with a lock and
+ticket). After the block reset every lock is FREE with both counters zero,
+and every wait entry and record is FREE.
+
+A lock has at most one outstanding ticket per requester, so ``next −
+serving`` never exceeds ``num_req`` and the counters never wrap onto an
+outstanding ticket.
+
+5.2 Take
+--------
+
+A take of lock ``l`` by requester ``r`` executes in cycle ``a + 1``. It is
+refused, with no change, when:
+
+#. the wait entry of ``r`` is WAITING or CANCELED: ``ST_WAIT_BUSY``;
+#. ``r`` is the owner of ``l`` and ``l`` is HELD or RELEASING:
+   ``ST_OWN_LOCK``;
+#. the canceled record of ``r`` holds a ticket of ``l``:
+   ``ST_CANCEL_PENDING``.
+
+Otherwise the ticket is ``next`` and ``next`` is incremented. If ``l`` was
+FREE, ``r`` owns it at once (HELD) and the response is granted. Otherwise
+the wait entry of ``r`` becomes WAITING on ``l`` with the ticket.
+
+The take response has ``ST_OK``, the ticket in ``data[7:0]`` and the granted
+flag in ``data[8]``. A waiting take response is marked granted when the
+broadcast of its lock with its ticket as serving value (or, in the fabric
+build, the grant it would cause) is in or before its response cycle. A
+requester that is told it waits therefore watches only the broadcasts after
+its response.
+
+5.3 Release
+-----------
+
+A release of lock ``l`` by requester ``r`` executes in cycle ``a + 1``. It
+is accepted only when ``l`` is HELD and ``r`` is its owner. The lock
+becomes RELEASING and an entry holding ``l`` and its ``serving`` value
+enters the release queue of ``r``. The response has ``ST_OK``. A release of
+a lock held by another requester is refused with ``ST_NOT_OWNER``. A release
+of a FREE or RELEASING lock is refused with ``ST_NOT_HELD``. Neither changes
+state, and neither causes a broadcast.
+
+5.4 Release queue and drain handshake
+-------------------------------------
+
+Each requester has a release queue of ``release_queue_depth`` entries. The
+queue has room in cycle ``c`` when its entries plus the releases of that
+requester accepted in cycle ``c − 1`` are fewer than
+``release_queue_depth``. An entry is written at the end of the release's
+execute cycle.
+
+The drain handshake of each requester is a level request and a one-cycle
+acknowledgment.
+
+* ``drain_req_o[r]`` rises in cycle ``c + 1`` when, in cycle ``c``, it is
+  low, no acknowledgment arrives and the queue holds an entry that no
+  request has covered. The rise covers every entry in the queue in cycle
+  ``c``.
+* An acknowledgment is taken in any cycle ``d`` in which ``drain_ack_i[r]``
+  and ``drain_req_o[r]`` are both high. Every covered entry becomes a
+  release completion, and ``drain_req_o[r]`` is low in cycle ``d + 1``.
+  An acknowledgment while the request is low is ignored.
+* A release completion is offered to its lock bank from cycle ``d + 1`` on,
+  with timestamp ``d + 1``. Each requester offers its oldest completion for
+  each bank, so completions for different banks proceed in parallel and
+  entries leave the queue out of order. The entry leaves the queue when its
+  bank accepts it.
+
+The L2 drains the requester's earlier writes before it acknowledges. It
+abandons a drain when the request falls without an acknowledgment and never
+acknowledges later than ``drain_quiet_cycles − 1`` cycles after such a fall.
+After the block reset every drain request stays low for
+``drain_quiet_cycles`` cycles, so a late acknowledgment of a drain from
+before the reset can never complete a release made after it.
+
+5.5 Serving advance
+-------------------
+
+A release completion and a force-advance are serving advances. An advance of
+lock ``l`` accepted in cycle ``a`` is checked in cycle ``a + 1``:
+
+* A release completion of requester ``r`` with ticket ``t`` acts only if
+  ``l`` is RELEASING, its owner is ``r`` and ``serving`` equals ``t``.
+  Otherwise it retires with no effect. This stops a stale release, left
+  over from before a force-advance, from completing a later release of the
+  same lock.
+* A force-advance acts as section 10.3 states.
+
+An advance that acts sets ``serving`` to ``serving + 1`` and runs the skip
+loop, one step per cycle from ``a + 2``:
+
+#. If ``serving`` equals ``next``, the lock becomes FREE and its owner is
+   cleared. The loop ends.
+#. If a WAITING entry of a requester not in reset holds ``l`` and
+   ``serving``, that requester owns the lock (HELD), its wait entry is freed
+   and its hold starts. The loop ends.
+#. Otherwise ticket ``serving`` is canceled: it lies in a canceled record,
+   in a CANCELED wait entry, or in a WAITING entry of a requester in reset.
+   That record or entry is freed, ``serving`` is incremented and the loop
+   takes another step in the next cycle.
+
+With ``k`` skips the final step is in cycle ``a + 2 + k``. The broadcast of
+the final ``serving`` value, on the lane of the lock's bank, is in cycle
+``a + 3 + k``. The bank is busy from ``a + 1`` to ``a + 2 + k`` and accepts
+its next event in ``a + 3 + k``. An advance that retires with no effect
+keeps the bank busy in ``a + 1`` only.
+
+With no contention and no skip the broadcast therefore appears exactly 4
+cycles after the drain acknowledgment (``d + 1`` accepted, ``d + 4``
+broadcast).
+
+5.6 Cancel
+----------
+
+A cancel naming lock ``l`` by requester ``r`` executes in cycle ``a + 1``.
+It is refused with ``ST_NO_WAIT`` unless the wait entry of ``r`` is WAITING
+on ``l``. If the canceled record of ``r`` is FREE, the ticket moves there
+and the wait entry becomes FREE. Otherwise the wait entry becomes CANCELED
+and stays busy until its ticket is skipped. The response has ``ST_OK`` and
+the canceled ticket in ``data[7:0]``.
+
+5.7 Events that meet
+--------------------
+
+All events of one lock bank are serialized by the order of section 4.3, and
+each sees the state that the events before it left. Every decision in a
+cycle uses the tables as they stand at the start of that cycle. The cases
+below follow from that.
+
+* A cancel and the release completion that would grant the canceled ticket,
+  offered in one cycle: if the cancel goes first, the ticket is skipped; if
+  the completion goes first, the waiter is granted and the cancel is refused
+  with ``ST_NO_WAIT``.
+* A take of a lock whose advance is running waits, because the bank is
+  busy.
+* A requester reset and a skip-loop step that reaches the requester's
+  WAITING entry in the same cycle: the ticket is skipped.
+* A requester reset that finds its canceled record occupied at the start of
+  the cycle leaves the wait entry CANCELED, even if a loop step frees the
+  record in that cycle.
+* Takes of one lock by several requesters get consecutive tickets in bank
+  order.
+
+6 Synchronization memory
+========================
+
+The memory holds 4,096 words of 64 bits. Its contents are not reset. Every
+operation reads and writes the whole word; a 32-bit operation changes only
+its half and leaves the other half as it was. All operations return the old
+value: the whole word for 64 bits, and the old half, zero-extended, in
+``data[31:0]`` for 32 bits. Compare-and-swap returns the old value whether
+or not it stores.
+
+A memory operation accepted in cycle ``a`` takes effect in cycle ``a + 3``
+(its execute cycle) and answers in ``a + 4``. Operations on one word take
+effect in lane acceptance order, and each sees the result of every
+operation accepted before it, including one accepted in the cycle before.
+Operations of different requesters on one word are therefore linearizable
+in acceptance order, and back-to-back operations on one word need no gap.
+
+7 Doorbells and time base
+=========================
+
+7.1 Time base
+-------------
+
+The time base is a 64-bit count made of a 41-bit frame number (bits 63 to
+23) and a 23-bit cycle count (bits 22 to 0). It is zero after the block
+reset and increments every cycle. When ``frame_pulse_i`` is high in cycle
+``p``, the time base in cycle ``p + 1`` is the frame number of cycle ``p``
+plus one, with cycle count zero. The time base never moves back.
+``OP_TIME_READ`` returns the time base of its execute cycle ``a + 1``.
+
+7.2 Doorbell operations
+-----------------------
+
+Each core has ``doorbells_per_core`` doorbells, each with a pending bit, an
+armed bit and a 64-bit compare value, and one interrupt enable mask. Any
+requester can operate on any core's doorbells. Doorbell operations execute
+in cycle ``x = a + 1``.
+
+====================  ==============================================================  ===================================
+Opcode                Effect at the end of ``x``                                      Response ``data``
+====================  ==============================================================  ===================================
+``OP_DB_RING``        the doorbell fires in ``x``                                     zero
+``OP_DB_ARM``         compare value and armed set; fires in ``x`` if the value is     zero
+                      at or before the time base of ``x``
+``OP_DB_DISARM``      armed cleared                                                   ``data[0]``: it was armed and had
+                                                                                      not fired in ``x``
+``OP_DB_CLAIM``       the pending bits of the start of ``x`` are cleared              those pending bits
+``OP_DB_ENABLE``      enable mask set to ``data[31:0]``                               previous mask
+``OP_TIME_READ``      none                                                            time base of ``x``
+====================  ==============================================================  ===================================
+
+An operation on the doorbells of a core that is in reset in ``x``, other
+than ``OP_TIME_READ``, is refused with ``ST_IN_RESET``.
+
+7.3 Firing and interrupts
+-------------------------
+
+A doorbell fires in cycle ``c`` when it is armed at the start of ``c`` and
+the time base of ``c`` equals its compare value, or when it is rung in
+``c``. In the cycle ``p + 1`` after a frame pulse, every armed doorbell
+whose compare frame equals the frame of cycle ``p`` fires too, because the
+reload skipped its compare value. Firing sets the pending bit and clears the
+armed bit at the end of ``c``. A doorbell that is already pending stays
+pending, so one delivery is seen once. A claim in the cycle in which a
+doorbell fires returns the earlier pending state and leaves the new firing
+pending.
+
+``db_irq_o[k]`` is high in cycle ``c + 2`` when a doorbell of core ``k``
+that is enabled fires in cycle ``c``, and stays high while any enabled
+doorbell of the core is pending. It is low in every cycle in which core
+``k`` is in reset.
+
+8 Fabric build
+==============
+
+The fabric build accepts one request per cycle on its request channel. Each
+transfer carries a 5-bit source ID and a 6-bit tag. Up to
+``fabric_table_depth`` requests are outstanding in a shared table; the
+channel is ready while the table has room. Each source is one requester
+with a virtual port that offers the source's requests to the targets in
+arrival order, with the rules of section 4. Responses leave with their
+source and tag, out of order between sources, on a channel with
+backpressure.
+
+A request that reuses a source and tag that is still outstanding is
+accepted and answered as any other; the fabric does not match responses by
+tag alone. A request from a source in reset is taken by the channel and
+discarded: it changes no state and gets no response, so a source held in
+reset never blocks the channel.
+
+A grant of a waiting take is sent as a now-serving message
+(``kind = FAB_SERVING``) to the granted source with the lock in
+``data[7:0]`` and the ticket in ``data[15:8]``, unless the take's own
+response is marked granted. Messages wait in a four-write message FIFO, and
+a lock bank starts a serving advance only while an entry of that FIFO is
+reserved for it.
+
+9 Resets
+========
+
+9.1 Block reset
+---------------
+
+``rst_ni`` is asserted asynchronously and released synchronously to
+``clk_i``. It clears all control state: port queues, lock and waiter
+tables, release queues, drain requests, arbitration pointers, doorbell
+pending, armed and enable bits, the time base, the fairness monitor and the
+registers. The memory and the doorbell compare values are not reset. Let
+cycle ``R`` be the first cycle with ``rst_ni`` high. In cycle ``R`` every
+requester counts as in reset, so no port is ready. A request presented in
+cycle ``R`` is taken in ``R + 1``, and from ``R + 1`` on the block works
+normally. Drain requests stay low in cycles ``R`` to
+``R + drain_quiet_cycles − 1``.
+
+9.2 Requester reset
+-------------------
+
+The block registers ``req_rst_ni``. Requester ``r`` is in reset in cycle
+``c`` when ``req_rst_ni[r]`` was low in cycle ``c − 1`` (or in cycle ``R``).
+In every cycle in reset:
+
+* ``req_ready_o[r]`` is low, and the requests in port queue ``r`` are
+  discarded.
+* Every request of ``r`` accepted in cycle ``a`` with ``a < c ≤ a + 4`` is
+  killed. A request killed before or in its execute cycle (``a + 1`` for
+  lock and doorbell operations, ``a + 3`` for memory operations) has no
+  effect: a take in flight leaves no ticket behind. A request killed after
+  it executed keeps its effect. A killed request is never answered.
+* The WAITING entry of ``r`` is canceled as by ``OP_CANCEL``, directly in
+  the waiter table, and it is never granted.
+* The doorbells of core ``r`` (for ``r < num_cores``) lose their pending,
+  armed and enable bits, and ``db_irq_o[r]`` is low.
+
+A lock held by ``r`` stays HELD until a force-advance. Releases that ``r``
+executed before the reset stay in its release queue and complete through
+the drain handshake. A request presented in the first cycle after the reset
+ends is taken at once and handled normally.
+
+10 Registers
+============
+
+10.1 Access
+-----------
+
+The registers are reached through an APB4 slave with 12-bit byte addresses
+and 32-bit data. Reads and writes of registers complete with no wait state.
+A write to the command register completes when its lock bank has executed
+the command. An unmapped address, a write to a read-only register and a
+refused command answer with ``pslverr_o`` high. Byte strobes other than all
+ones are treated as all ones.
+
+10.2 Register map
+-----------------
+
+The registers are listed below. Reset values are zero unless given.
+
+==========  ===================  ======  ==========================================================
+Offset      Name                 Access  Fields
+==========  ===================  ======  ==========================================================
+0x000       ``ID``               RO      block identifier, reset value 0x5341_0100
+0x004       ``CONFIG``           RO      [7:0] ``num_req``, [15:8] ``num_cores``,
+                                         [19:16] ``num_lock_banks``, [24] fabric build
+0x008       ``CTRL``             RW      [0] starvation interrupt enable,
+                                         [1] command-refused interrupt enable
+0x010       ``CMD``              WO      [7:0] lock, [15:8] expected serving value,
+                                         [16] 0 inspect, 1 force-advance
+0x014       ``CMD_STATUS``       RO      [3:0] status of the last command
+0x018       ``INSPECT0``         RO      [1:0] state, [12:8] owner, [23:16] next,
+                                         [31:24] serving, of the last inspected lock
+0x01c       ``INSPECT1``         RO      hold start of the last inspected lock
+0x020       ``TIME_LO``          RO      time base [31:0]; a read latches ``TIME_HI``
+0x024       ``TIME_HI``          RO      time base [63:32] latched by the last ``TIME_LO`` read
+0x030       ``IRQ_STATUS``       W1C     [0] fairness event logged, [1] command refused
+0x040       ``WAIT_LIMIT0-3``    RW      wait limit of classes 0 to 3, in cycles, 4 bytes apart
+0x050       ``HOLD_LIMIT0-3``    RW      hold limit of classes 0 to 3, in cycles, 4 bytes apart
+0x060       ``EVENT_LEVEL``      RO      number of events in the event FIFO
+0x064       ``EVENT_LOCK``       RO      head event: [7:0] lock, [15:8] ticket,
+                                         [20:16] requester, [24] 1 for a hold, 0 for a wait
+0x068       ``EVENT_WAIT``       RO      head event's wait or hold in cycles; a read pops the head
+0x070       ``CLASS_EVENTS0-3``  RO      events logged per class, 4 bytes apart
+0x080       ``REFLAGGED``        RO      events that found their pending bit set
+0x100       ``CLASS_MAP0-15``    RW      class of lock ``l`` in register ``l / 16``,
+                                         bits ``[2·(l mod 16) + 1 : 2·(l mod 16)]``
+==========  ===================  ======  ==========================================================
+
+``sup_irq_o`` is high while any bit of ``IRQ_STATUS`` is set whose enable
+in ``CTRL`` is set.
+
+10.3 Commands
+-------------
+
+A write to ``CMD`` offers a supervisor command to the lock bank of its lock
+from the cycle after the write's access phase, with the timestamp rules of
+section 4.3. The write completes (``pready_o`` high) in the cycle after the
+command executes.
+
+* Inspect copies the lock's state into ``INSPECT0`` and ``INSPECT1`` and
+  always succeeds.
+* Force-advance is refused with ``ST_STALE`` unless the lock is HELD or
+  RELEASING and its ``serving`` equals the expected value. Otherwise it
+  clears the owner and advances the lock as in section 5.5, with no drain.
+  A release of the old holder still in a release queue later retires with
+  no effect, and a release by the old holder is refused.
+
+11 Fairness monitor
+===================
+
+Each lock has one of four threshold classes (``CLASS_MAP``). Each class has
+a wait limit and a hold limit. The monitor counts cycles with its own free
+running counter. A wait starts in the execute cycle of a take that waits and
+ends when the waiter is granted or its ticket is canceled. A hold starts in
+the cycle of the grant and ends with the release's execute cycle. When a
+wait or hold has lasted more cycles than its class limit, ``starve_o`` is
+high in the next cycle, exactly once for that wait or hold. The event (lock,
+ticket, requester, length) enters the event FIFO, which software reads over
+APB.

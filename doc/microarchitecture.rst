@@ -1,0 +1,207 @@
+=====================================
+Siwa-SAU Microarchitecture
+=====================================
+
+1 Units
+=======
+
+``sau_core`` holds the units below and is wrapped by the two build tops.
+Every unit takes the configuration struct as parameter ``Cfg`` and the
+common clock ``clk_i`` and active-low asynchronous reset ``rst_ni``. The
+transfer types are those of ``sau_pkg``. ``N`` is ``Cfg.num_req``, ``NB`` is
+``Cfg.num_lock_banks`` and ``NL`` is the lane count (eight).
+
+=================  =====================================================================
+Module             Contents
+=================  =====================================================================
+``sau_ingress``    port queues with decode, error path, lane and doorbell round robin,
+                   age-then-requester arbitration per lock bank
+``sau_mem_bank``   two ``sau_mem_lane`` instances
+``sau_mem_lane``   four-stage read-modify-write pipeline, forwarding, ALU
+``sau_ram_1r1w``   RAM wrapper: flops below 4,096 bits, register-file macros above
+``sau_lock_bank``  lock table, take, release, cancel, advance and skip loop, commands
+``sau_waiter``     wait entries, canceled records, lookup ports, requester-reset cancels
+``sau_drain``      release queues, drain handshake, completion offers and ages
+``sau_resp``       response alignment to ``a + 4``, take-response upgrade, broadcast
+``sau_timebase``   64-bit time base with frame reload
+``sau_doorbell``   doorbell state, compares, claim, interrupt lines
+``sau_regs``       APB slave and register map, supervisor commands
+=================  =====================================================================
+
+``sau_core`` registers the requester resets into ``in_reset`` (reset value
+all ones) and keeps a 32-bit free-running cycle counter ``stamp`` for hold
+start times. Both are inputs of several units.
+
+2 Timing contract
+=================
+
+Cycle ``a`` is the acceptance cycle of section 4 of the interface
+specification. The ingress drives the accepted operation combinationally in
+cycle ``a``; each target registers it at the end of ``a``. Results travel
+to ``sau_resp`` as ``sau_result_t`` and must be valid in the cycle shown
+below, as registered outputs of the target.
+
+=====================  ===================  ====================================
+Target                 Result valid in      Content
+=====================  ===================  ====================================
+error path (ingress)   ``a + 1``            status, data zero
+lock bank              ``a + 2``            take, release and cancel responses
+doorbell unit          ``a + 2``            doorbell and time responses
+memory lane            ``a + 3``            old value
+=====================  ===================  ====================================
+
+``sau_resp`` loads the port response register at the end of ``a + 3``.
+Targets kill their own work for a requester that is in reset in its execute
+cycle or before. ``sau_resp`` drops every result of a requester in reset in
+any cycle up to and including the response cycle.
+
+3 Unit ports
+============
+
+3.1 sau_ingress
+---------------
+
+The ingress ports are listed below.
+
+==================  =====  ==============================  ===============================================
+Port                Dir    Type                            Meaning
+==================  =====  ==============================  ===============================================
+``req_valid_i``     in     ``[N]``                         port request valid
+``req_ready_o``     out    ``[N]``                         port ready (queue room, not in reset)
+``req_i``           in     ``req_t [N]``                   port request
+``in_reset_i``      in     ``[N]``                         requester in reset
+``lane_op_o``       out    ``sau_lane_op_t [NL]``          accepted memory operation, cycle ``a``
+``db_op_o``         out    ``sau_db_op_t``                 accepted doorbell operation, cycle ``a``
+``lock_evt_o``      out    ``sau_lock_evt_t [NB]``         accepted lock event, cycle ``a``
+``lock_busy_i``     in     ``[NB]``                        bank accepts nothing this cycle
+``err_o``           out    ``sau_result_t [N]``            error result, registered, ``a + 1``
+``rel_room_i``      in     ``[N]``                         release queue has room
+``rel_accept_o``    out    ``[N]``                         a release of this port accepted, cycle ``a``
+``rel_cand_i``      in     ``sau_rel_cand_t [NB][N]``      oldest completion per bank and requester
+``rel_pop_o``       out    ``sau_rel_pop_t [NB]``          completion accepted by bank, cycle ``a``
+``cmd_i``           in     ``sau_cmd_t``                   supervisor command, held until accepted
+``cmd_age_i``       in     ``[AgeW]``                      supervisor command age
+``cmd_accept_o``    out    1                               supervisor command accepted, cycle ``a``
+==================  =====  ==============================  ===============================================
+
+Each port head keeps a saturating age counter that is zero in its first
+cycle as head. A completion candidate carries its age from ``sau_drain``.
+The bank picks the largest age, then the lower requester, then the
+completion over the port head.
+
+3.2 sau_mem_bank and sau_mem_lane
+---------------------------------
+
+``sau_mem_bank`` takes ``lane_op_i[2]`` and ``in_reset_i[N]`` and returns
+``lane_res_o[2]``. ``sau_mem_lane`` has the same ports for one lane.
+
+==================  =====  ======================  ==================================================
+Port                Dir    Type                    Meaning
+==================  =====  ======================  ==================================================
+``op_i``            in     ``sau_lane_op_t``       operation, registered at the end of ``a``
+``in_reset_i``      in     ``[N]``                 requester in reset
+``res_o``           out    ``sau_result_t``        old value, valid in ``a + 3``
+==================  =====  ======================  ==================================================
+
+Stages: ``a + 1`` presents the read address, ``a + 2`` selects the operand
+with forwarding from the execute stage and the write-back register,
+``a + 3`` executes and writes.
+
+3.3 sau_lock_bank
+-----------------
+
+``sau_lock_bank`` has a parameter ``BankId``.
+
+==================  =====  ==========================  ==============================================
+Port                Dir    Type                        Meaning
+==================  =====  ==========================  ==============================================
+``evt_i``           in     ``sau_lock_evt_t``          accepted event, registered at the end of ``a``
+``busy_o``          out    1                           registered: accepts nothing this cycle
+``in_reset_i``      in     ``[N]``                     requester in reset
+``stamp_i``         in     ``[StampW]``                cycle counter for hold start
+``rsp_o``           out    ``sau_result_t``            port response, ``a + 2``
+``cmd_rsp_o``       out    ``sau_cmd_rsp_t``           supervisor command result, ``a + 2``
+``grant_o``         out    ``sau_grant_t``             waiter granted, in the final loop step
+``bcast_o``         out    ``sau_bcast_t``             registered broadcast, final step + 1
+``rel_push_o``      out    ``sau_rel_push_t``          accepted release, in ``a + 1``
+``wait_entry_i``    in     ``sau_wait_entry_t [N]``    waiter table at the start of the cycle
+``cancel_rec_i``    in     ``sau_cancel_rec_t [N]``    canceled records at the start of the cycle
+``wait_set_o``      out    ``sau_wait_set_t``          take that waits, in ``a + 1``
+``wait_cancel_o``   out    ``sau_wait_cancel_t``       cancel, in ``a + 1``
+``lookup_o``        out    ``sau_lookup_t``            loop step lookup
+``lookup_i``        in     ``sau_lookup_hit_t``        its answer, same cycle
+``consume_o``       out    1                           free the entry or record that was hit
+==================  =====  ==========================  ==============================================
+
+3.4 sau_waiter
+--------------
+
+``sau_waiter`` holds one wait entry and one canceled record per requester.
+
+==================  =====  ==========================  ==============================================
+Port                Dir    Type                        Meaning
+==================  =====  ==========================  ==============================================
+``in_reset_i``      in     ``[N]``                     requester in reset
+``wait_entry_o``    out    ``sau_wait_entry_t [N]``    registered table
+``cancel_rec_o``    out    ``sau_cancel_rec_t [N]``    registered records
+``wait_set_i``      in     ``sau_wait_set_t [NB]``     from each bank
+``wait_cancel_i``   in     ``sau_wait_cancel_t [NB]``  from each bank
+``lookup_i``        in     ``sau_lookup_t [NB]``       one lookup port per bank
+``lookup_o``        out    ``sau_lookup_hit_t [NB]``   hit, live WAITING of a requester not in reset
+``consume_i``       in     ``[NB]``                    free what the lookup hit
+==================  =====  ==========================  ==============================================
+
+A hit that is not live (canceled record, CANCELED entry, or WAITING entry
+of a requester in reset) is skipped by the bank. A requester reset cancels
+the WAITING entry at the end of the cycle unless a bank consumes it in the
+same cycle.
+
+3.5 sau_drain
+-------------
+
+==================  =====  ==========================  ==============================================
+Port                Dir    Type                        Meaning
+==================  =====  ==========================  ==============================================
+``rel_accept_i``    in     ``[N]``                     release accepted, cycle ``a``
+``rel_push_i``      in     ``sau_rel_push_t [NB]``     release accepted by its bank, ``a + 1``
+``rel_room_o``      out    ``[N]``                     queue room (section 5.4 of the specification)
+``rel_cand_o``      out    ``sau_rel_cand_t [NB][N]``  oldest completion per bank, with its age
+``rel_pop_i``       in     ``sau_rel_pop_t [NB]``      completion accepted, cycle ``a``
+``drain_req_o``     out    ``[N]``                     drain request
+``drain_ack_i``     in     ``[N]``                     drain acknowledgment
+==================  =====  ==========================  ==============================================
+
+3.6 sau_resp
+------------
+
+==================  =====  ==========================  ==============================================
+Port                Dir    Type                        Meaning
+==================  =====  ==========================  ==============================================
+``in_reset_i``      in     ``[N]``                     requester in reset
+``err_i``           in     ``sau_result_t [N]``        error results by port, ``a + 1``
+``lock_rsp_i``      in     ``sau_result_t [NB]``       lock-bank results, ``a + 2``
+``db_rsp_i``        in     ``sau_result_t``            doorbell result, ``a + 2``
+``lane_res_i``      in     ``sau_result_t [NL]``       memory results, ``a + 3``
+``grant_i``         in     ``sau_grant_t [NB]``        grants, for the take-response upgrade
+``bcast_i``         in     ``sau_bcast_t [NB]``        broadcasts from the banks
+``rsp_valid_o``     out    ``[N]``                     port response valid, ``a + 4``
+``rsp_o``           out    ``rsp_t [N]``               port response
+``bcast_o``         out    ``sau_bcast_t [NB]``        broadcast lanes
+==================  =====  ==========================  ==============================================
+
+3.7 sau_timebase and sau_doorbell
+---------------------------------
+
+``sau_timebase`` takes ``frame_pulse_i`` and drives ``time_o`` (64 bits),
+``reload_o`` (high in the cycle after a pulse) and ``old_frame_o`` (the
+frame number of the pulse cycle). ``sau_doorbell`` takes ``db_op_i``
+(``sau_db_op_t``, registered at the end of ``a``), ``time_i``, ``reload_i``,
+``old_frame_i`` and ``in_reset_i[N]``, and drives ``db_rsp_o``
+(``sau_result_t``, ``a + 2``) and ``irq_o`` (one per core).
+
+3.8 sau_regs
+------------
+
+``sau_regs`` is the APB slave. It drives ``cmd_o`` (``sau_cmd_t``) with
+``cmd_age_o`` until ``cmd_accept_i``, takes ``cmd_rsp_i[NB]``, ``time_i``
+and the fairness event interface, and drives ``sup_irq_o``.
