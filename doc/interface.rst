@@ -601,7 +601,10 @@ ends is taken at once and handled normally.
 -----------
 
 The registers are reached through an APB4 slave with 12-bit byte addresses
-and 32-bit data. Reads and writes of registers complete with no wait state.
+and 32-bit data. Reads and writes of registers complete with no wait state:
+``pready_o`` is high in the first cycle of the access phase, and a read
+returns the register as it stands in that cycle. A write takes effect at the
+end of that cycle.
 A write to the command register completes when its lock bank has executed
 the command. An unmapped address, a write to a read-only register and a
 refused command answer with ``pslverr_o`` high. Byte strobes other than all
@@ -626,7 +629,7 @@ Offset      Name                 Access  Fields
 0x018       ``INSPECT0``         RO      [1:0] state, [12:8] owner, [23:16] next,
                                          [31:24] serving, of the last inspected lock
 0x01c       ``INSPECT1``         RO      hold start of the last inspected lock
-0x020       ``TIME_LO``          RO      time base [31:0]; a read latches ``TIME_HI``
+0x020       ``TIME_LO``          RO      time base [31:0] of the access cycle; a read latches ``TIME_HI``
 0x024       ``TIME_HI``          RO      time base [63:32] latched by the last ``TIME_LO`` read
 0x030       ``IRQ_STATUS``       W1C     [0] fairness event logged, [1] command refused
 0x040       ``WAIT_LIMIT0-3``    RW      wait limit of classes 0 to 3, in cycles, 4 bytes apart
@@ -648,9 +651,11 @@ in ``CTRL`` is set.
 -------------
 
 A write to ``CMD`` offers a supervisor command to the lock bank of its lock
-from the cycle after the write's access phase, with the timestamp rules of
-section 4.3. The write completes (``pready_o`` high) in the cycle after the
-command executes.
+from the cycle after the first cycle of the write's access phase, with the
+timestamp rules of section 4.3. When the bank accepts the command in cycle
+``a``, the write completes with ``pready_o`` high in cycle ``a + 2``, and
+``CMD_STATUS`` and the inspect registers hold the result from that cycle.
+While a command is offered, ``pready_o`` stays low.
 
 * Inspect copies the lock's state into ``INSPECT0`` and ``INSPECT1`` and
   always succeeds.
@@ -669,6 +674,14 @@ running counter. A wait starts in the execute cycle of a take that waits and
 ends when the waiter is granted or its ticket is canceled. A hold starts in
 the cycle of the grant and ends with the release's execute cycle. When a
 wait or hold has lasted more cycles than its class limit, ``starve_o`` is
-high in the next cycle, exactly once for that wait or hold. The event (lock,
-ticket, requester, length) enters the event FIFO, which software reads over
-APB.
+high in the next cycle, exactly once for that wait or hold.
+
+The event (lock, ticket, requester, kind and length) is captured whole in
+the cycle of the flag, into the event record of the requester for a wait or
+of the lock for a hold. Records enter the ``event_fifo_depth``-entry event
+FIFO one per cycle, lowest requester first and then lowest lock, and
+software reads the FIFO over APB. A record is therefore never overwritten by
+a later wait of the same requester. A flag that finds its record still
+waiting for the FIFO is not logged and is counted in ``REFLAGGED``; this can
+happen only when software leaves the FIFO full for longer than the class
+limit.

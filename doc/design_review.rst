@@ -1,0 +1,163 @@
+===================================
+Siwa-SAU Design Review
+===================================
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had no part in
+it. They worked concrete cases through it and reported only faults they
+could show. A second reading of the plan and the requirements added the
+cases marked R2. Every finding below was fixed in the specification before
+the RTL of its unit was written.
+
+The table gives each failing case, its severity, the fix and the test or
+run that covers it. A test named here is a top-level test of the testbench
+(``make test``) unless it names a unit testbench or a protocol model
+(``make model``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A drain acknowledgment completes R1's release and grants R2; a
+       force-advance written in the next cycle advances the lock again,
+       taking it from R2 or pushing ``serving`` past ``next``.
+     - serious
+     - A force-advance names the serving value read by the supervisor and
+       is refused unless the lock is HELD or RELEASING at that value.
+     - lock-bank unit test (force-advance cases); lock protocol model
+   * - DR-2
+     - R1 releases a lock with no waiters, the lock becomes free and R1
+       releases again. A stale owner field accepts it and ``serving``
+       passes ``next``.
+     - serious
+     - A release is accepted only from the owner of a HELD lock, and the
+       owner is cleared when the lock becomes free.
+     - lock-bank unit test (double release); ``random_mixed``
+   * - DR-3
+     - R1's take is accepted and R1 is reset for one cycle before the take
+       writes its wait entry. The take then leaves a ticket the restarted
+       core does not know.
+     - serious
+     - Accepted requests of a requester in reset are killed before they
+       execute.
+     - ``req_reset``; lock-bank unit test (reset in every state)
+   * - DR-4
+     - Four drain acknowledgments in one cycle for locks of bank 0 need
+       four writes into a bank event FIFO, and completions are lost.
+     - serious
+     - Completions stay in their release queue and are offered to the bank
+       by age, then requester.
+     - drain unit test; ``random_mixed``
+   * - DR-5
+     - Fabric build under response backpressure: four banks grant in one
+       cycle with one message FIFO entry free, and grant messages are lost.
+     - serious
+     - The message FIFO takes four writes per cycle and a bank starts an
+       advance only with an entry reserved.
+     - not built yet (fabric build)
+   * - DR-6
+     - A canceled ticket blocks the requester's next take until it is
+       skipped, also right after a requester reset.
+     - minor
+     - One wait entry and one canceled record per requester; a take is
+       refused only for a busy entry or a pending ticket of the same lock.
+     - lock-bank unit test (cancel into the record)
+   * - DR-7
+     - Fetch-adds two cycles apart on one word: the younger reads the SRAM
+       while the older writes it and loses an increment.
+     - serious
+     - A write-back register holds the word written in the previous cycle
+       as a forwarding source.
+     - memory-lane unit test; ``same_word``
+   * - DR-8
+     - A second release after the drain request rose is not covered by the
+       acknowledgment, and nothing raises the request again.
+     - serious
+     - The request rises whenever an uncovered release is queued and stays
+       low one cycle after each acknowledgment.
+     - drain unit test; ``handoff``
+   * - DR-9
+     - A waiter is granted in its take response cycle; the broadcast lands
+       with the response and a core that watches later broadcasts waits
+       forever.
+     - serious
+     - A waiting take response in flight is marked granted when its grant
+       is broadcast in or before the response cycle.
+     - ``random_mixed`` (take-response upgrade checked by the scoreboard)
+   * - DR-10
+     - A doorbell armed for a cycle late in a frame is skipped by an early
+       frame pulse and never fires.
+     - serious
+     - In the reload cycle every armed doorbell of the old frame fires.
+     - doorbell unit test (early pulse)
+   * - DR-11
+     - A release whose queue is full blocks another requester's take of a
+       free lock in the same bank for a whole drain.
+     - serious
+     - A head that its bank cannot accept is passed over.
+     - ingress unit test (release room)
+   * - DR-12
+     - A burst of starvation flags overflows the 16-entry event FIFO.
+     - serious
+     - Flagged-but-not-logged bits delay events instead of dropping them.
+     - not built yet (fairness monitor)
+   * - DR-13
+     - The doorbell unit was budgeted at 80,000 cells but needs about
+       115,000.
+     - minor
+     - Budget corrected; its layout runs at a reduced doorbell count.
+     - not run yet (layout)
+   * - DR-14
+     - The register-file macro has a write-mask pin that the plan said was
+       absent.
+     - minor
+     - The RAM wrapper ties the mask to all ones.
+     - memory-lane unit test
+   * - R2-1
+     - A release left in the queue from before a force-advance is
+       acknowledged after the same core retook and released the lock. It
+       passes the owner check and hands the lock over before the second
+       critical section is drained.
+     - serious
+     - Each release-queue entry holds its ticket, and a completion acts
+       only if ``serving`` still equals it.
+     - lock-bank unit test (stale completion); lock protocol model
+   * - R2-2
+     - Releases of one core for two idle banks are offered one after the
+       other from the queue head, so the second misses the 4-cycle
+       hand-off.
+     - serious
+     - Each requester offers its oldest completion per bank, and entries
+       leave the queue out of order.
+     - drain unit test (parallel offers)
+   * - R2-3
+     - A late drain acknowledgment from before a block reset completes a
+       release made after it.
+     - serious
+     - The L2 abandons a drain when its request falls and acknowledges at
+       most ``drain_quiet_cycles − 1`` cycles later. Drain requests stay
+       low that long after the block reset.
+     - ``stale_ack``; lock protocol model
+   * - R2-4
+     - Fabric build: a request of a source held in reset blocks the shared
+       request channel, or is kept and executed after the reset.
+     - serious
+     - The fabric interface takes and discards requests of a source in
+       reset, with no state change and no response.
+     - not built yet (fabric build)
+   * - R2-5
+     - Fairness events held as pending bits lose their lock, ticket and
+       wait when the wait entry is reused before the FIFO has room.
+     - serious
+     - The whole event is captured at the flag into a record per requester
+       (waits) and per lock (holds); a flag that finds its record still
+       queued is counted, not logged.
+     - not built yet (fairness monitor)

@@ -1,0 +1,295 @@
+// ============================================================================
+// sau_core.sv
+// Units of the synchronization unit, build independent
+// ============================================================================
+module sau_core
+  import sau_pkg::*;
+#(
+  parameter sau_cfg_t Cfg   = SauClusterCfg,
+  parameter type      req_t = sau_req_t,
+  parameter type      rsp_t = sau_rsp_t
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic       [     Cfg.num_req-1:0]   req_rst_ni,
+
+  // Requester ports
+  input  logic       [     Cfg.num_req-1:0]   req_valid_i,
+  output logic       [     Cfg.num_req-1:0]   req_ready_o,
+  input  req_t       [     Cfg.num_req-1:0]   req_i,
+  output logic       [     Cfg.num_req-1:0]   rsp_valid_o,
+  output rsp_t       [     Cfg.num_req-1:0]   rsp_o,
+
+  // Serving changes
+  output sau_bcast_t [Cfg.num_lock_banks-1:0] bcast_o,
+  output sau_grant_t [Cfg.num_lock_banks-1:0] grant_o,
+
+  // Drain handshake
+  output logic       [     Cfg.num_req-1:0]   drain_req_o,
+  input  logic       [     Cfg.num_req-1:0]   drain_ack_i,
+
+  // Time base and interrupts
+  input  logic                                frame_pulse_i,
+  output logic       [   Cfg.num_cores-1:0]   db_irq_o,
+  output logic                                sup_irq_o,
+  output logic                                starve_o,
+
+  // APB
+  input  logic                                psel_i,
+  input  logic                                penable_i,
+  input  logic                                pwrite_i,
+  input  logic       [                11:0]   paddr_i,
+  input  logic       [                31:0]   pwdata_i,
+  input  logic       [                 3:0]   pstrb_i,
+  input  logic       [                 2:0]   pprot_i,
+  output logic       [                31:0]   prdata_o,
+  output logic                                pready_o,
+  output logic                                pslverr_o
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int unsigned NumReq   = Cfg.num_req;
+  localparam int unsigned NumBanks = Cfg.num_lock_banks;
+  localparam int unsigned NumLanes = Cfg.num_mem_banks * Cfg.lanes_per_bank;
+  localparam int unsigned NumMem   = Cfg.num_mem_banks;
+
+  // ==========================================================================
+  // Requester resets and cycle stamp
+  // ==========================================================================
+  logic [NumReq-1:0] in_reset_q;
+  logic [StampW-1:0] stamp_q;
+
+  // Every requester counts as in reset in the first cycle after the block
+  // reset, so no port takes a transfer before the queues are settled.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_reset_q <= '1;
+      stamp_q    <= '0;
+    end else begin
+      in_reset_q <= ~req_rst_ni;
+      stamp_q    <= stamp_q + StampW'(1);
+    end
+  end
+
+  // ==========================================================================
+  // Unit interconnect
+  // ==========================================================================
+  sau_lane_op_t    [NumLanes-1:0]            lane_op;
+  sau_result_t     [NumLanes-1:0]            lane_res;
+  sau_db_op_t                                db_op;
+  sau_result_t                               db_rsp;
+  sau_lock_evt_t   [NumBanks-1:0]            lock_evt;
+  logic            [NumBanks-1:0]            lock_busy;
+  sau_result_t     [NumBanks-1:0]            lock_rsp;
+  sau_cmd_rsp_t    [NumBanks-1:0]            cmd_rsp;
+  sau_grant_t      [NumBanks-1:0]            grant;
+  sau_bcast_t      [NumBanks-1:0]            bank_bcast;
+  sau_result_t     [  NumReq-1:0]            err_res;
+
+  logic            [  NumReq-1:0]            rel_room;
+  logic            [  NumReq-1:0]            rel_accept;
+  sau_rel_cand_t   [NumBanks-1:0][NumReq-1:0] rel_cand;
+  sau_rel_pop_t    [NumBanks-1:0]            rel_pop;
+  sau_rel_push_t   [NumBanks-1:0]            rel_push;
+
+  sau_wait_entry_t [  NumReq-1:0]            wait_entry;
+  sau_cancel_rec_t [  NumReq-1:0]            cancel_rec;
+  sau_wait_set_t   [NumBanks-1:0]            wait_set;
+  sau_wait_cancel_t [NumBanks-1:0]           wait_cancel;
+  sau_lookup_t     [NumBanks-1:0]            lookup;
+  sau_lookup_hit_t [NumBanks-1:0]            lookup_hit;
+  logic            [NumBanks-1:0]            consume;
+
+  sau_cmd_t                                  cmd;
+  logic            [    AgeW-1:0]            cmd_age;
+  logic                                      cmd_accept;
+
+  logic            [   TimeW-1:0]            time_base;
+  logic                                      reload;
+  logic            [  FrameW-1:0]            old_frame;
+
+  // ==========================================================================
+  // Ingress
+  // ==========================================================================
+  sau_ingress #(
+    .Cfg  (Cfg),
+    .req_t(req_t)
+  ) u_ingress (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_valid_i (req_valid_i),
+    .req_ready_o (req_ready_o),
+    .req_i       (req_i),
+    .in_reset_i  (in_reset_q),
+    .lane_op_o   (lane_op),
+    .db_op_o     (db_op),
+    .lock_evt_o  (lock_evt),
+    .lock_busy_i (lock_busy),
+    .err_o       (err_res),
+    .rel_room_i  (rel_room),
+    .rel_accept_o(rel_accept),
+    .rel_cand_i  (rel_cand),
+    .rel_pop_o   (rel_pop),
+    .cmd_i       (cmd),
+    .cmd_age_i   (cmd_age),
+    .cmd_accept_o(cmd_accept)
+  );
+
+  // ==========================================================================
+  // Synchronization memory
+  // ==========================================================================
+  // Lane index is word address bits [2:0]: bank in [1:0], lane of the bank
+  // in [2].
+  for (genvar bank = 0; bank < NumMem; bank++) begin : g_mem
+    sau_mem_bank #(
+      .Cfg(Cfg)
+    ) u_mem_bank (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .lane_op_i ({lane_op[bank+NumMem], lane_op[bank]}),
+      .in_reset_i(in_reset_q),
+      .lane_res_o({lane_res[bank+NumMem], lane_res[bank]})
+    );
+  end
+
+  // ==========================================================================
+  // Ticket engine
+  // ==========================================================================
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_lock
+    sau_lock_bank #(
+      .Cfg   (Cfg),
+      .BankId(bank)
+    ) u_lock_bank (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .evt_i        (lock_evt[bank]),
+      .busy_o       (lock_busy[bank]),
+      .in_reset_i   (in_reset_q),
+      .stamp_i      (stamp_q),
+      .rsp_o        (lock_rsp[bank]),
+      .cmd_rsp_o    (cmd_rsp[bank]),
+      .grant_o      (grant[bank]),
+      .bcast_o      (bank_bcast[bank]),
+      .rel_push_o   (rel_push[bank]),
+      .wait_entry_i (wait_entry),
+      .cancel_rec_i (cancel_rec),
+      .wait_set_o   (wait_set[bank]),
+      .wait_cancel_o(wait_cancel[bank]),
+      .lookup_o     (lookup[bank]),
+      .lookup_i     (lookup_hit[bank]),
+      .consume_o    (consume[bank])
+    );
+  end
+
+  sau_waiter #(
+    .Cfg(Cfg)
+  ) u_waiter (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .in_reset_i   (in_reset_q),
+    .wait_entry_o (wait_entry),
+    .cancel_rec_o (cancel_rec),
+    .wait_set_i   (wait_set),
+    .wait_cancel_i(wait_cancel),
+    .lookup_i     (lookup),
+    .lookup_o     (lookup_hit),
+    .consume_i    (consume)
+  );
+
+  sau_drain #(
+    .Cfg(Cfg)
+  ) u_drain (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rel_accept_i(rel_accept),
+    .rel_push_i  (rel_push),
+    .rel_room_o  (rel_room),
+    .rel_cand_o  (rel_cand),
+    .rel_pop_i   (rel_pop),
+    .drain_req_o (drain_req_o),
+    .drain_ack_i (drain_ack_i)
+  );
+
+  // ==========================================================================
+  // Responses and broadcast
+  // ==========================================================================
+  sau_resp #(
+    .Cfg  (Cfg),
+    .rsp_t(rsp_t)
+  ) u_resp (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_reset_i (in_reset_q),
+    .err_i      (err_res),
+    .lock_rsp_i (lock_rsp),
+    .db_rsp_i   (db_rsp),
+    .lane_res_i (lane_res),
+    .grant_i    (grant),
+    .bcast_i    (bank_bcast),
+    .rsp_valid_o(rsp_valid_o),
+    .rsp_o      (rsp_o),
+    .bcast_o    (bcast_o)
+  );
+
+  assign grant_o = grant;
+
+  // ==========================================================================
+  // Time base and doorbells
+  // ==========================================================================
+  sau_timebase #(
+    .Cfg(Cfg)
+  ) u_timebase (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .frame_pulse_i(frame_pulse_i),
+    .time_o       (time_base),
+    .reload_o     (reload),
+    .old_frame_o  (old_frame)
+  );
+
+  sau_doorbell #(
+    .Cfg(Cfg)
+  ) u_doorbell (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .db_op_i    (db_op),
+    .time_i     (time_base),
+    .reload_i   (reload),
+    .old_frame_i(old_frame),
+    .in_reset_i (in_reset_q),
+    .db_rsp_o   (db_rsp),
+    .irq_o      (db_irq_o)
+  );
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  sau_regs #(
+    .Cfg(Cfg)
+  ) u_regs (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .psel_i      (psel_i),
+    .penable_i   (penable_i),
+    .pwrite_i    (pwrite_i),
+    .paddr_i     (paddr_i),
+    .pwdata_i    (pwdata_i),
+    .pstrb_i     (pstrb_i),
+    .pprot_i     (pprot_i),
+    .prdata_o    (prdata_o),
+    .pready_o    (pready_o),
+    .pslverr_o   (pslverr_o),
+    .cmd_o       (cmd),
+    .cmd_age_o   (cmd_age),
+    .cmd_accept_i(cmd_accept),
+    .cmd_rsp_i   (cmd_rsp),
+    .time_i      (time_base),
+    .sup_irq_o   (sup_irq_o)
+  );
+
+  // The fairness monitor is not part of this build yet.
+  assign starve_o = 1'b0;
+
+endmodule
