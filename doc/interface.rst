@@ -88,7 +88,7 @@ Port                   Dir    Type                  Description
 ``frame_pulse_i``      in     1                     Frame pulse, already synchronized
 ``db_irq_o``           out    ``[16]``              Doorbell interrupt per DSP core
 ``sup_irq_o``          out    1                     Supervisor interrupt
-``starve_o``           out    1                     Starvation flag (section 7)
+``starve_o``           out    1                     Starvation flag (section 11)
 ``psel_i``             in     1                     APB select
 ``penable_i``          in     1                     APB enable
 ``pwrite_i``           in     1                     APB write
@@ -668,20 +668,44 @@ While a command is offered, ``pready_o`` stays low.
 11 Fairness monitor
 ===================
 
-Each lock has one of four threshold classes (``CLASS_MAP``). Each class has
-a wait limit and a hold limit. The monitor counts cycles with its own free
-running counter. A wait starts in the execute cycle of a take that waits and
-ends when the waiter is granted or its ticket is canceled. A hold starts in
-the cycle of the grant and ends with the release's execute cycle. When a
-wait or hold has lasted more cycles than its class limit, ``starve_o`` is
-high in the next cycle, exactly once for that wait or hold.
+11.1 Waits and holds
+--------------------
 
-The event (lock, ticket, requester, kind and length) is captured whole in
-the cycle of the flag, into the event record of the requester for a wait or
-of the lock for a hold. Records enter the ``event_fifo_depth``-entry event
-FIFO one per cycle, lowest requester first and then lowest lock, and
-software reads the FIFO over APB. A record is therefore never overwritten by
-a later wait of the same requester. A flag that finds its record still
-waiting for the FIFO is not logged and is counted in ``REFLAGGED``; this can
-happen only when software leaves the FIFO full for longer than the class
-limit.
+Each lock has one of four threshold classes (``CLASS_MAP``). Each class has
+a wait limit and a hold limit (``WAIT_LIMIT``, ``HOLD_LIMIT``). The monitor
+times waits and holds in cycles.
+
+* A wait starts in the execute cycle ``x`` of a take that waits. Its wait
+  entry is WAITING from cycle ``x + 1`` until the cycle ``g`` in which it is
+  granted or canceled, and the wait has length ``c − x`` in each cycle ``c``
+  from ``x + 1`` to ``g``.
+* A hold starts in the cycle ``h`` of its grant (the execute cycle of a take
+  granted at once, or the final loop step of an advance). The lock is HELD
+  from ``h + 1`` until the cycle ``e`` in which its release or force-advance
+  executes, and the hold has length ``c − h`` in each cycle ``c`` from
+  ``h + 1`` to ``e``.
+
+A wait or hold exceeds its limit in the first cycle ``c`` in which its
+length is greater than the limit of its lock's class and class map as the
+registers hold them at the start of cycle ``c − 1``. ``starve_o`` is high in cycle ``c + 1``. Each wait
+and each hold is flagged at most once. A wait that ends in cycle ``g`` is
+flagged only if it exceeded its limit in ``g`` or before; a canceled wait
+that had not exceeded is never flagged. The limit of a wait or hold in
+progress follows register writes, so raising a limit can postpone a flag and
+lowering it can bring one forward. ``starve_o`` is high for one cycle per
+cycle with a flag, however many waits and holds exceed in that cycle.
+
+11.2 Event log
+--------------
+
+The event (lock, ticket, requester, kind and length at the flag, which is
+the limit plus one) is captured whole in the cycle of the flag, into the
+event record of the requester for a wait or of the lock for a hold. Records
+enter the ``event_fifo_depth``-entry event FIFO one per cycle, waits before
+holds, lowest requester first and then lowest lock, and software reads the
+FIFO over APB. A record is therefore never overwritten by a later wait of
+the same requester. A flag that finds its record still waiting for the FIFO
+is not logged and is counted in ``REFLAGGED``; this can happen only when
+software leaves the FIFO full for longer than the class limit.
+``CLASS_EVENTS`` counts the events logged per class. ``IRQ_STATUS[0]`` is
+set whenever an event enters the FIFO.
