@@ -1,0 +1,443 @@
+// ============================================================================
+// tb_model_selftest.sv
+// Directed self-check of the reference model
+// ============================================================================
+module tb_model_selftest;
+
+  import sau_pkg::*;
+  import sau_tb_types_pkg::*;
+  import sau_ref_model_pkg::*;
+
+  sau_ref_model   model;
+  sau_cycle_in_t  in;
+  sau_cycle_out_t trace [$];
+  logic [19:0]    known_trace [$];
+  int             passed;
+  int             failed;
+  int             reset_cycle;
+
+  // ==========================================================================
+  // Harness
+  // ==========================================================================
+  function automatic void check(bit condition, string text);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", text);
+    end
+  endfunction
+
+  // Outputs of the current cycle, then the edge that ends it
+  function automatic void tick();
+    trace.push_back(model.predict(in));
+    known_trace.push_back(model.rsp_data_known());
+    model.step(in);
+  endfunction
+
+  function automatic int current();
+    return trace.size();
+  endfunction
+
+  function automatic void run_to(int c);
+    while (trace.size() < c) tick();
+  endfunction
+
+  function automatic void idle_inputs();
+    in           = '0;
+    in.rst_n     = 1'b1;
+    in.req_rst_n = '1;
+    in.pstrb     = 4'hf;
+  endfunction
+
+  function automatic void block_reset();
+    idle_inputs();
+    in.rst_n = 1'b0;
+    tick();
+    tick();
+    in.rst_n    = 1'b1;
+    reset_cycle = current();
+  endfunction
+
+  function automatic sau_req_t make_req(sau_op_e op, logic [15:0] addr,
+                                        logic [63:0] data = '0, logic size64 = 1'b1,
+                                        logic [63:0] cmp = '0);
+    sau_req_t req;
+    req.op     = op;
+    req.size64 = size64;
+    req.addr   = addr;
+    req.data   = data;
+    req.cmp    = cmp;
+    return req;
+  endfunction
+
+  // Present a request until its handshake and return the handshake cycle
+  function automatic int issue(int r, sau_req_t req);
+    int c;
+    in.req_valid[r] = 1'b1;
+    in.req[r]       = req;
+    forever begin
+      c = current();
+      tick();
+      if (trace[c].req_ready[r]) break;
+    end
+    in.req_valid[r] = 1'b0;
+    return c;
+  endfunction
+
+  // First response of a port in [from, to], or -1
+  function automatic int find_rsp(int r, int from, int to);
+    run_to(to + 1);
+    for (int c = from; c <= to; c++) begin
+      if (trace[c].rsp_valid[r]) return c;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_bcast(int b, int from, int to);
+    run_to(to + 1);
+    for (int c = from; c <= to; c++) begin
+      if (trace[c].bcast[b].valid) return c;
+    end
+    return -1;
+  endfunction
+
+  // Issue, then expect the response exactly five cycles after the handshake
+  function automatic sau_rsp_t call(int r, sau_req_t req, string text);
+    int t;
+    int c;
+    t = issue(r, req);
+    c = find_rsp(r, t + 1, t + 8);
+    check(c == t + 5, $sformatf("%s: response in t+%0d, expected t+5", text, c - t));
+    if (c < 0) return '0;
+    return trace[c].rsp[r];
+  endfunction
+
+  function automatic logic [31:0] apb_read(logic [11:0] addr, output bit error);
+    int c;
+    in.psel    = 1'b1;
+    in.penable = 1'b0;
+    in.pwrite  = 1'b0;
+    in.paddr   = addr;
+    tick();
+    in.penable = 1'b1;
+    forever begin
+      c = current();
+      tick();
+      if (trace[c].pready) break;
+    end
+    in.psel    = 1'b0;
+    in.penable = 1'b0;
+    error      = trace[c].pslverr;
+    return trace[c].prdata;
+  endfunction
+
+  // Returns the number of access cycles
+  function automatic int apb_write(logic [11:0] addr, logic [31:0] data, output bit error);
+    int first;
+    int c;
+    in.psel    = 1'b1;
+    in.penable = 1'b0;
+    in.pwrite  = 1'b1;
+    in.paddr   = addr;
+    in.pwdata  = data;
+    tick();
+    in.penable = 1'b1;
+    first      = current();
+    forever begin
+      c = current();
+      tick();
+      if (trace[c].pready || c > first + 50) break;
+    end
+    in.psel    = 1'b0;
+    in.penable = 1'b0;
+    in.pwrite  = 1'b0;
+    error      = trace[c].pslverr;
+    return c - first + 1;
+  endfunction
+
+  // Wait for a drain request and acknowledge it; returns the ack cycle
+  function automatic int drain(int r);
+    int limit;
+    limit = current() + 40;
+    while (!model.predict(in).drain_req[r] && current() < limit) tick();
+    in.drain_ack[r] = 1'b1;
+    tick();
+    in.drain_ack[r] = 1'b0;
+    return current() - 1;
+  endfunction
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+  sau_rsp_t    rsp;
+  int          t;
+  int          c;
+  int          d;
+  bit          error;
+  logic [31:0] value;
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    model  = new();
+
+    // Ready after block reset
+    block_reset();
+    in.req_valid[0] = 1'b1;
+    in.req[0]       = make_req(OP_FETCH_OR, 16'h0040);
+    tick();
+    check(trace[reset_cycle].req_ready == '0, "no port is ready in the first cycle after reset");
+    tick();
+    check(trace[reset_cycle + 1].req_ready == '1, "every port is ready one cycle after reset");
+    in.req_valid[0] = 1'b0;
+    c = find_rsp(0, reset_cycle + 1, reset_cycle + 10);
+    check(c == reset_cycle + 6, "request presented in R is answered in R+6");
+    check(c > 0 && known_trace[c][0] == 1'b0, "never-written word answers unknown data");
+
+    // Uncontended atomics
+    rsp = call(3, make_req(OP_SWAP, 16'h0100, 64'h0123_4567_89ab_cdef), "swap");
+    rsp = call(3, make_req(OP_FETCH_ADD, 16'h0100, 64'd1), "fetch-add");
+    check(rsp.status == ST_OK && rsp.data == 64'h0123_4567_89ab_cdef, "fetch-add returns old value");
+    rsp = call(3, make_req(OP_FETCH_OR, 16'h0100, 64'd0), "fetch-or");
+    check(rsp.data == 64'h0123_4567_89ab_cdf0, "fetch-add stored old + 1");
+
+    // Failing and succeeding compare-and-swap
+    rsp = call(5, make_req(OP_SWAP, 16'h0200, 64'h1111), "swap");
+    rsp = call(5, make_req(OP_CAS, 16'h0200, 64'h3333, 1'b1, 64'h2222), "cas fail");
+    check(rsp.status == ST_OK && rsp.data == 64'h1111, "failed cas returns old value");
+    rsp = call(5, make_req(OP_FETCH_OR, 16'h0200), "read after failed cas");
+    check(rsp.data == 64'h1111, "failed cas leaves the word unchanged");
+    rsp = call(5, make_req(OP_CAS, 16'h0200, 64'h4444, 1'b1, 64'h1111), "cas pass");
+    check(rsp.data == 64'h1111, "successful cas returns old value");
+    rsp = call(5, make_req(OP_FETCH_OR, 16'h0200), "read after cas");
+    check(rsp.data == 64'h4444, "successful cas stores new value");
+
+    // 32-bit operation on the upper half
+    rsp = call(6, make_req(OP_SWAP, 16'h0300, 64'h1111_2222_3333_4444), "swap");
+    rsp = call(6, make_req(OP_FETCH_ADD, 16'h0304, 64'hffff_ffff_0000_0001, 1'b0), "32-bit add");
+    check(rsp.data == 64'h0000_0000_1111_2222, "32-bit add returns old upper half");
+    rsp = call(6, make_req(OP_FETCH_OR, 16'h0300), "read after 32-bit add");
+    check(rsp.data == 64'h1111_2223_3333_4444, "32-bit add changes the upper half only");
+    rsp = call(6, make_req(OP_SMIN, 16'h0300, 64'h8000_0000, 1'b0), "32-bit smin");
+    check(rsp.data == 64'h3333_4444, "32-bit smin returns old lower half");
+    rsp = call(6, make_req(OP_FETCH_OR, 16'h0300), "read after smin");
+    check(rsp.data == 64'h1111_2223_8000_0000, "32-bit smin takes the negative operand");
+
+    // Error path
+    rsp = call(7, make_req(OP_FETCH_ADD, 16'h0104), "misaligned");
+    check(rsp.status == ST_MISALIGNED && rsp.data == '0, "misaligned 64-bit access");
+    rsp = call(7, make_req(sau_op_e'(5'h0f), 16'h0000), "bad op");
+    check(rsp.status == ST_BAD_OP, "unknown opcode");
+    rsp = call(7, make_req(OP_TAKE, 16'h0100), "lock range");
+    check(rsp.status == ST_RANGE, "lock number above 255");
+
+    // Same word from two ports in one cycle: round robin, then forwarding
+    rsp = call(8, make_req(OP_SWAP, 16'h0400, 64'd100), "swap");
+    in.req_valid[8] = 1'b1;
+    in.req[8]       = make_req(OP_FETCH_ADD, 16'h0400, 64'd1);
+    in.req_valid[9] = 1'b1;
+    in.req[9]       = make_req(OP_FETCH_ADD, 16'h0400, 64'd1);
+    t = current();
+    tick();
+    in.req_valid[8] = 1'b0;
+    in.req_valid[9] = 1'b0;
+    c = find_rsp(9, t + 1, t + 8);
+    check(c == t + 5 && trace[c].rsp[9].data == 64'd100, "lane 0 searches from port 9 after port 8");
+    c = find_rsp(8, t + 1, t + 8);
+    check(c == t + 6 && trace[c].rsp[8].data == 64'd101, "port 8 follows one cycle later");
+
+    // Uncontended take
+    rsp = call(2, make_req(OP_TAKE, 16'd5), "take");
+    check(rsp.status == ST_OK && rsp.data == 64'h100, "free lock is granted with ticket 0");
+
+    // Release, drain and broadcast
+    t = issue(2, make_req(OP_RELEASE, 16'd5));
+    run_to(t + 6);
+    check(!trace[t + 3].drain_req[2] && trace[t + 4].drain_req[2],
+          "drain request rises three cycles after the release is accepted");
+    check(trace[t + 5].rsp_valid[2] && trace[t + 5].rsp[2].status == ST_OK, "release answered");
+    d = drain(2);
+    c = find_bcast(1, d + 1, d + 8);
+    check(c == d + 4, $sformatf("broadcast d+%0d after the drain ack, expected d+4", c - d));
+    check(c > 0 && trace[c].bcast[1].lock == 8'd5 && trace[c].bcast[1].serving == 8'd1,
+          "broadcast carries lock 5 serving 1");
+    check(!trace[d + 1].drain_req[2], "drain request falls after the ack");
+
+    // One skip adds one cycle
+    rsp = call(0, make_req(OP_TAKE, 16'd8), "take");
+    check(rsp.data == 64'h100, "first take of lock 8 granted");
+    t = issue(1, make_req(OP_TAKE, 16'd8));
+    t = issue(4, make_req(OP_TAKE, 16'd8));
+    c = find_rsp(4, t + 1, t + 8);
+    check(c > 0 && trace[c].rsp[4].data == 64'd2, "third take waits with ticket 2");
+    rsp = call(1, make_req(OP_CANCEL, 16'd8), "cancel");
+    check(rsp.status == ST_OK && rsp.data == 64'd1, "cancel returns ticket 1");
+    rsp = call(1, make_req(OP_TAKE, 16'd8), "take after cancel");
+    check(rsp.status == ST_CANCEL_PENDING, "take refused while the canceled ticket is pending");
+    rsp = call(0, make_req(OP_RELEASE, 16'd8), "release");
+    d = drain(0);
+    c = find_bcast(0, d + 1, d + 8);
+    check(c == d + 5, $sformatf("broadcast after one skip in d+%0d, expected d+5", c - d));
+    check(c > 0 && trace[c].bcast[0].serving == 8'd2, "skip lands on ticket 2");
+    rsp = call(4, make_req(OP_RELEASE, 16'd8), "release by new owner");
+    check(rsp.status == ST_OK, "ticket 2 owns lock 8 after the skip");
+    rsp = call(0, make_req(OP_RELEASE, 16'd8), "release by old owner");
+    check(rsp.status == ST_NOT_HELD, "releasing lock cannot be released again");
+
+    // Waiting take answered as granted
+    rsp = call(0, make_req(OP_TAKE, 16'd12), "take");
+    rsp = call(0, make_req(OP_RELEASE, 16'd12), "release");
+    while (!model.predict(in).drain_req[0]) tick();
+    t = issue(3, make_req(OP_TAKE, 16'd12));
+    run_to(t + 1);
+    in.drain_ack[0] = 1'b1;
+    tick();
+    in.drain_ack[0] = 1'b0;
+    c = find_rsp(3, t + 1, t + 8);
+    check(c == t + 5 && trace[c].rsp[3].data == 64'h101, "waiting take upgraded to granted");
+    check(trace[t + 5].bcast[0].valid && trace[t + 5].bcast[0].serving == 8'd1,
+          "broadcast in the take response cycle");
+
+    // Waiting take whose broadcast comes one cycle too late
+    rsp = call(0, make_req(OP_TAKE, 16'd16), "take");
+    rsp = call(0, make_req(OP_RELEASE, 16'd16), "release");
+    while (!model.predict(in).drain_req[0]) tick();
+    t = issue(3, make_req(OP_TAKE, 16'd16));
+    run_to(t + 2);
+    in.drain_ack[0] = 1'b1;
+    tick();
+    in.drain_ack[0] = 1'b0;
+    c = find_rsp(3, t + 1, t + 8);
+    check(c == t + 5 && trace[c].rsp[3].data == 64'h001, "late broadcast leaves the take waiting");
+    c = find_bcast(0, t + 1, t + 8);
+    check(c == t + 6, "broadcast one cycle after the take response");
+
+    // Age before requester number on a busy bank
+    rsp = call(0, make_req(OP_TAKE, 16'd32), "take");
+    rsp = call(0, make_req(OP_RELEASE, 16'd32), "release");
+    while (!model.predict(in).drain_req[0]) tick();
+    d = current();
+    in.drain_ack[0] = 1'b1;
+    in.req_valid[7] = 1'b1;
+    in.req[7]       = make_req(OP_TAKE, 16'd36);
+    tick();
+    in.drain_ack[0] = 1'b0;
+    in.req_valid[7] = 1'b0;
+    in.req_valid[1] = 1'b1;
+    in.req[1]       = make_req(OP_TAKE, 16'd40);
+    tick();
+    in.req_valid[1] = 1'b0;
+    check(find_bcast(0, d + 1, d + 8) == d + 4, "completion wins the tie with an equal head");
+    check(find_rsp(7, d + 1, d + 12) == d + 8, "older head of port 7 goes first");
+    check(find_rsp(1, d + 1, d + 12) == d + 9, "younger head of port 1 goes second");
+
+    // Requester reset kills a take in flight
+    t = issue(10, make_req(OP_TAKE, 16'd20));
+    in.req_rst_n[10] = 1'b0;
+    tick();
+    in.req_rst_n[10] = 1'b1;
+    c = find_rsp(10, t + 1, t + 8);
+    check(c < 0, "killed take is never answered");
+    check(!trace[t + 2].req_ready[10] && trace[t + 3].req_ready[10],
+          "port ready low only while in reset");
+    rsp = call(11, make_req(OP_TAKE, 16'd20), "take after kill");
+    check(rsp.data == 64'h100, "killed take left no ticket behind");
+
+    // Doorbell ring and interrupt
+    rsp = call(0, make_req(OP_DB_ENABLE, 16'h0020, 64'h8), "enable");
+    check(rsp.data == 64'd0, "enable returns the old mask");
+    t = issue(0, make_req(OP_DB_RING, 16'h0023));
+    run_to(t + 6);
+    check(!trace[t + 3].db_irq[1] && trace[t + 4].db_irq[1], "interrupt two cycles after the ring");
+    rsp = call(0, make_req(OP_DB_CLAIM, 16'h0020), "claim");
+    check(rsp.data == 64'h8, "claim returns the pending doorbell");
+    run_to(current() + 3);
+    check(!trace[current() - 1].db_irq[1], "interrupt falls after the claim");
+
+    // Time base read
+    t = issue(0, make_req(OP_TIME_READ, 16'h0000));
+    c = find_rsp(0, t + 1, t + 8);
+    check(c > 0 && trace[c].rsp[0].data == 64'(t + 2 - reset_cycle), "time read returns T(a+1)");
+
+    // Timed doorbell
+    rsp = call(0, make_req(OP_DB_ENABLE, 16'h0040, 64'h1), "enable");
+    t = current();
+    c = issue(0, make_req(OP_DB_ARM, 16'h0040, 64'(t + 100 - reset_cycle)));
+    check(c == t, "arm taken at once");
+    run_to(t + 110);
+    check(!trace[t + 101].db_irq[2] && trace[t + 102].db_irq[2],
+          "timed doorbell interrupt two cycles after the compare");
+
+    // Register port
+    value = apb_read(12'h000, error);
+    check(value == 32'h5341_0100 && !error, "ID register");
+    value = apb_read(12'h00c, error);
+    check(error, "unmapped read answers with an error");
+    c = apb_write(12'h010, 32'h0000_000c, error);
+    check(c == 4 && !error, "inspect completes three cycles after its first access cycle");
+    value = apb_read(12'h018, error);
+    check(value == 32'h0102_0301, $sformatf("INSPECT0 of lock 12 is 0x%08h", value));
+    c = apb_write(12'h010, 32'h0001_050c, error);
+    check(error, "stale force-advance answers with an error");
+    value = apb_read(12'h014, error);
+    check(value == 32'(ST_STALE), "CMD_STATUS holds ST_STALE");
+
+    // Waiter reset: its ticket is skipped
+    rsp = call(0, make_req(OP_TAKE, 16'd44), "take");
+    rsp = call(12, make_req(OP_TAKE, 16'd44), "take");
+    check(rsp.data == 64'd1, "port 12 waits with ticket 1");
+    rsp = call(13, make_req(OP_TAKE, 16'd44), "take");
+    in.req_rst_n[12] = 1'b0;
+    tick();
+    in.req_rst_n[12] = 1'b1;
+    rsp = call(0, make_req(OP_RELEASE, 16'd44), "release");
+    d = drain(0);
+    c = find_bcast(0, d + 1, d + 8);
+    check(c == d + 5 && trace[c].bcast[0].serving == 8'd2, "ticket of the reset waiter skipped");
+
+    // Force-advance hands the lock to the next waiter
+    rsp = call(14, make_req(OP_TAKE, 16'd48), "take");
+    rsp = call(15, make_req(OP_TAKE, 16'd48), "take");
+    t = current() + 1;
+    c = apb_write(12'h010, 32'h0001_0030, error);
+    check(c == 4 && !error, "force-advance completes three cycles after its first access cycle");
+    c = find_bcast(0, t + 1, t + 8);
+    check(c == t + 4 && trace[c].bcast[0].serving == 8'd1, "force-advance broadcast in w+4");
+    rsp = call(14, make_req(OP_RELEASE, 16'd48), "release by old holder");
+    check(rsp.status == ST_NOT_OWNER, "old holder refused after force-advance");
+    rsp = call(15, make_req(OP_RELEASE, 16'd48), "release by new holder");
+    check(rsp.status == ST_OK, "waiter owns the lock after force-advance");
+
+    // Frame pulse fires a doorbell whose compare value it skipped
+    rsp = call(0, make_req(OP_DB_ENABLE, 16'h0060, 64'h2), "enable");
+    t = current();
+    c = issue(0, make_req(OP_DB_ARM, 16'h0061, 64'(t + 50 - reset_cycle)));
+    run_to(t + 10);
+    d = current();
+    in.frame_pulse = 1'b1;
+    tick();
+    in.frame_pulse = 1'b0;
+    run_to(t + 20);
+    check(!trace[t + 12].db_irq[3] && trace[t + 13].db_irq[3], "reload fires the doorbell in p+1");
+    t = issue(0, make_req(OP_TIME_READ, 16'h0000));
+    c = find_rsp(0, t + 1, t + 8);
+    check(c > 0 && trace[c].rsp[0].data == {41'd1, 23'(t + 2 - (d + 1))},
+          "time base restarts the cycle count after the pulse");
+
+    // Starvation flag one cycle after the hold limit is passed
+    c = apb_write(12'h050, 32'd10, error);
+    t = issue(16, make_req(OP_TAKE, 16'd52));
+    run_to(t + 16);
+    check(!trace[t + 12].starve && trace[t + 13].starve && !trace[t + 14].starve,
+          "starvation flag in x+11 for a hold limit of 10");
+    value = apb_read(12'h030, error);
+    check(value[0] == 1'b1, "fairness event logged in IRQ_STATUS");
+
+    // Summary
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "model self-test failed");
+    $finish;
+  end
+
+endmodule
