@@ -22,3 +22,7 @@ ELAB_CMD      = $(SYNTH) lint --top $(1) --rules chip --no-latches --blackbox fa
 # Simulator of record: compile and run one test
 # $(1) file list, $(2) top, $(3) seed, $(4) plusargs
 SIM_CMD       = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
+
+# Text that the simulator prints with every run-time message; a log without
+# it stopped before simulation started
+SIM_RUNTIME_MARK = Time: 
