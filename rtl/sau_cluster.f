@@ -11,6 +11,7 @@ rtl/sau_lock_bank.sv
 rtl/sau_drain.sv
 rtl/sau_resp.sv
 rtl/sau_timebase.sv
+rtl/sau_doorbell_core.sv
 rtl/sau_doorbell.sv
 rtl/sau_regs.sv
 rtl/sau_core.sv

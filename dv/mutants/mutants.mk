@@ -1,0 +1,43 @@
+# ============================================================================
+# mutants.mk
+# Run the planted test bugs against their tests
+# ============================================================================
+
+# Units whose own tests pass; their rows of the table run in CI
+MUTANT_UNITS ?= mem_lane
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS   := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
+                  '!/^\#/ && index(units, " " $$2 " ") { print $$1 }' $(MUTANT_TABLE))
+MUTANT_DIR   := $(BUILD)/mutants
+
+.PHONY: mutants
+
+mutants: $(addprefix $(MUTANT_DIR)/,$(addsuffix .result,$(MUTANT_IDS)))
+	@killed=$$(grep -l '^killed' $^ /dev/null | wc -l); \
+	total=$(words $(MUTANT_IDS)); \
+	echo "mutants: $$killed of $$total killed"; \
+	echo "$$killed passed, $$((total - killed)) failed"; \
+	[ $$killed -eq $$total ]
+
+# A mutant is killed when its test fails at run time. A build error or a
+# missing result line is no kill.
+$(MUTANT_DIR)/%.result: $(MUTANT_TABLE)
+	@mkdir -p $(MUTANT_DIR)
+	@test=$$(python3 dv/mutants/apply.py $* $(MUTANT_DIR)/$*) || exit 1; \
+	cd $(MUTANT_DIR)/$* || exit 1; \
+	case $$test in \
+	  unit:*) unit=$${test#unit:}; \
+	    $(call SIM_CMD,dv/unit/$$unit/files.f,tb_$$unit,1,) > run.log 2>&1 ;; \
+	  top:*) name=$${test#top:}; \
+	    $(call SIM_CMD,dv/tb/files.f,tb_cluster,1,+TEST=$$name) > run.log 2>&1 ;; \
+	esac; \
+	status=$$?; cd - > /dev/null; \
+	if [ $$status -ne 0 ] && grep -q '$(SIM_RUNTIME_MARK)' $(MUTANT_DIR)/$*/run.log; then \
+	  echo "killed $* by $$test" > $@; \
+	elif [ $$status -ne 0 ]; then \
+	  echo "error $* ($$test did not run)" > $@; \
+	else \
+	  echo "survived $* ($$test passed)" > $@; \
+	fi; \
+	cat $@
