@@ -16,8 +16,8 @@ PNR          ?= laypnr
 EQCHECK      ?= eqcheck
 
 # Design elaboration check: no latch, loop, undriven or multiply driven net.
-# The register-file macro is a black box here.
-ELAB_CMD      = $(SYNTH) lint --top $(1) --rules chip --no-latches --blackbox fakeregfile_128x64 -f $(2)
+# $(1) top, $(2) file list, $(3) trusted macro models read but not judged
+ELAB_CMD      = $(SYNTH) lint --top $(1) --rules chip --no-latches --portable --ours $(3) -f $(2)
 
 # Simulator of record: compile and run one test
 # $(1) file list, $(2) top, $(3) seed, $(4) plusargs
