@@ -639,7 +639,7 @@ Offset      Name                 Access  Fields
                                          [20:16] requester, [24] 1 for a hold, 0 for a wait
 0x068       ``EVENT_WAIT``       RO      head event's wait or hold in cycles; a read pops the head
 0x070       ``CLASS_EVENTS0-3``  RO      events logged per class, 4 bytes apart
-0x080       ``REFLAGGED``        RO      events that found their pending bit set
+0x080       ``REFLAGGED``        RO      flags that found their event record still queued
 0x100       ``CLASS_MAP0-15``    RW      class of lock ``l`` in register ``l / 16``,
                                          bits ``[2·(l mod 16) + 1 : 2·(l mod 16)]``
 ==========  ===================  ======  ==========================================================
@@ -698,14 +698,21 @@ cycle with a flag, however many waits and holds exceed in that cycle.
 11.2 Event log
 --------------
 
-The event (lock, ticket, requester, kind and length at the flag, which is
-the limit plus one) is captured whole in the cycle of the flag, into the
-event record of the requester for a wait or of the lock for a hold. Records
-enter the ``event_fifo_depth``-entry event FIFO one per cycle, waits before
-holds, lowest requester first and then lowest lock, and software reads the
-FIFO over APB. A record is therefore never overwritten by a later wait of
-the same requester. A flag that finds its record still waiting for the FIFO
-is not logged and is counted in ``REFLAGGED``; this can happen only when
-software leaves the FIFO full for longer than the class limit.
-``CLASS_EVENTS`` counts the events logged per class. ``IRQ_STATUS[0]`` is
-set whenever an event enters the FIFO.
+The event (lock, ticket, requester, kind and the length in the flag cycle)
+is captured whole in the cycle ``c`` of the flag, into the event record of
+the requester for a wait or of the lock for a hold. ``CLASS_EVENTS`` of the
+class that gave the limit counts the event in that cycle. Records enter the
+``event_fifo_depth``-entry event FIFO one per cycle, waits before holds,
+lowest requester first and then lowest lock. A record captured in ``c``
+enters at the end of ``c + 1`` at the earliest, so ``EVENT_LEVEL`` and
+``IRQ_STATUS[0]`` show it from ``c + 2``. Room in the FIFO is judged on its
+level at the start of the cycle, so a pop in the same cycle makes no room
+for that cycle. A record is never overwritten by a later wait of the same
+requester.
+
+A flag that finds its record still queued (including in the cycle in which
+the record enters the FIFO) still raises ``starve_o`` but is not logged; it
+is counted in ``REFLAGGED``. This can happen only when software leaves the
+FIFO full for longer than the class limit. Reading ``EVENT_LOCK`` or
+``EVENT_WAIT`` of an empty FIFO returns zero, and such an ``EVENT_WAIT`` read
+pops nothing.

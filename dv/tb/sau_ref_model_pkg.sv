@@ -123,17 +123,9 @@ package sau_ref_model_pkg;
     longint         id;
   } release_entry_t;
 
-  // Running wait or hold seen by the fairness monitor
+  // Fairness event, in its record and in the event FIFO
   typedef struct {
-    bit     active;
-    bit     flagged;
-    longint start;
-    int     lock;
-    int     ticket;
-    int     requester;
-  } watch_t;
-
-  typedef struct {
+    bit     queued;
     int     lock;
     int     ticket;
     int     requester;
@@ -220,9 +212,18 @@ package sau_ref_model_pkg;
     protected bit              cmd_refused;
 
     // Fairness monitor
-    protected watch_t      wait_watch [ReqCount];
-    protected watch_t      hold_watch [LockCount];
+    // Records are indexed by requester for waits and by num_req plus the lock
+    // for holds, so index order is the order in which they enter the FIFO.
+    protected longint      wait_start   [ReqCount];
+    protected bit          wait_flagged [ReqCount];
+    protected longint      hold_grant   [LockCount];
+    protected bit          hold_flagged [LockCount];
+    protected fair_event_t fair_record  [ReqCount + LockCount];
+    protected int          queued_count;
     protected fair_event_t events [$];
+    protected bit [31:0]   wait_limit_prior [ClassCount];
+    protected bit [31:0]   hold_limit_prior [ClassCount];
+    protected bit [31:0]   class_map_prior  [LockCount/16];
     protected bit          starve_reg;
 
     // ========================================================================
@@ -253,7 +254,8 @@ package sau_ref_model_pkg;
         drain_req[r]    = 1'b0;
         waits[r]        = '0;
         records[r]      = '0;
-        wait_watch[r]   = '{default: 0};
+        wait_start[r]   = 0;
+        wait_flagged[r] = 1'b0;
         port_q[r].delete();
         flight_q[r].delete();
         rel_q[r].delete();
@@ -263,8 +265,9 @@ package sau_ref_model_pkg;
       mem_q.delete();
 
       foreach (locks[l]) begin
-        locks[l]      = '0;
-        hold_watch[l] = '{default: 0};
+        locks[l]        = '0;
+        hold_grant[l]   = 0;
+        hold_flagged[l] = 1'b0;
       end
       foreach (bank_evt[b]) begin
         bank_evt[b]    = '{valid: 1'b0, kind: EV_TAKE, requester: 0, lock: 0, ticket: 0,
@@ -289,11 +292,16 @@ package sau_ref_model_pkg;
       irq_status = '0;
       irq_set_now = '0;
       foreach (wait_limit[i]) begin
-        wait_limit[i]   = '0;
-        hold_limit[i]   = '0;
-        class_events[i] = '0;
+        wait_limit[i]       = '0;
+        hold_limit[i]       = '0;
+        wait_limit_prior[i] = '0;
+        hold_limit_prior[i] = '0;
+        class_events[i]     = '0;
       end
-      foreach (class_map[i]) class_map[i] = '0;
+      foreach (class_map[i]) begin
+        class_map[i]       = '0;
+        class_map_prior[i] = '0;
+      end
       reflagged    = '0;
       time_hi      = '0;
       cmd_status   = ST_OK;
@@ -306,6 +314,8 @@ package sau_ref_model_pkg;
       cmd_done     = 0;
       cmd_refused  = 1'b0;
 
+      foreach (fair_record[i]) fair_record[i] = '{default: 0};
+      queued_count = 0;
       events.delete();
       starve_reg = 1'b0;
     endfunction
@@ -348,7 +358,7 @@ package sau_ref_model_pkg;
 
     protected function int class_of(int lock);
       bit [31:0] map;
-      map = class_map[lock / 16];
+      map = class_map_prior[lock / 16];
       return int'(map[2*(lock % 16) +: 2]);
     endfunction
 
@@ -409,6 +419,7 @@ package sau_ref_model_pkg;
       logic            apb_ready;
       logic            apb_error;
       bit              start_cmd;
+      int              fifo_entry;
 
       cycle++;
       if (in.rst_n !== 1'b1) begin
@@ -436,6 +447,11 @@ package sau_ref_model_pkg;
       ws = waits;
       cs = records;
       irq_set_now = '0;
+
+      // Fairness flags on the tables of the start of the cycle
+      fifo_entry = pick_record();
+      flag_fairness();
+
       apb_eval(in, apb_rdata, apb_ready, apb_error, start_cmd);
       apb_read_effects(in);
 
@@ -482,7 +498,6 @@ package sau_ref_model_pkg;
           end else begin
             waits[r].state = WAIT_CANCELED;
           end
-          wait_watch[r].active = 1'b0;
         end
       end
 
@@ -536,8 +551,8 @@ package sau_ref_model_pkg;
         end
       end
 
-      // Fairness monitor
-      update_fairness();
+      // Event FIFO
+      enter_record(fifo_entry);
 
       // Register writes
       apb_write_effects(in, start_cmd);
@@ -773,12 +788,12 @@ package sau_ref_model_pkg;
         ticket        = int'(lk.next);
         locks[l].next = lk.next + 1'b1;
         if (lk.state == LOCK_FREE) begin
-          grant(l, r, ticket);
+          grant(l, r);
           finish(r, ev.accepted, ST_OK, 64'(ticket) | (64'd1 << TakeGrantedBit), 1'b1);
         end else begin
-          waits[r] = '{state: WAIT_WAITING, lock: LockIdW'(l), ticket: TicketW'(ticket)};
-          wait_watch[r] = '{active: 1'b1, flagged: 1'b0, start: now, lock: l,
-                            ticket: ticket, requester: r};
+          waits[r]        = '{state: WAIT_WAITING, lock: LockIdW'(l), ticket: TicketW'(ticket)};
+          wait_start[r]   = now;
+          wait_flagged[r] = 1'b0;
           finish(r, ev.accepted, ST_OK, 64'(ticket), 1'b1);
           for (int i = 0; i < flight_q[r].size(); i++) begin
             if (flight_q[r][i].accepted == ev.accepted) begin
@@ -794,12 +809,12 @@ package sau_ref_model_pkg;
     // Owner change to HELD
     // spec: the hold start is the monitor count, which is zero in the first
     // cycle after the block reset and wraps at 32 bits.
-    protected function void grant(int l, int r, int ticket);
+    protected function void grant(int l, int r);
       locks[l].state      = LOCK_HELD;
       locks[l].owner      = ReqIdW'(r);
       locks[l].hold_start = StampW'(since_reset);
-      hold_watch[l] = '{active: 1'b1, flagged: 1'b0, start: now, lock: l,
-                        ticket: ticket, requester: r};
+      hold_grant[l]       = now;
+      hold_flagged[l]     = 1'b0;
       grants++;
     endfunction
 
@@ -817,7 +832,6 @@ package sau_ref_model_pkg;
       // spec: an accepted release answers with data zero.
       if (lk.state == LOCK_HELD && int'(lk.owner) == r) begin
         locks[l].state = LOCK_RELEASING;
-        hold_watch[l].active = 1'b0;
         pushed = 1'b1;
         entry  = '{lock: l, ticket: int'(lk.serving), state: REL_NEW, since: 0, id: rel_id};
         rel_id++;
@@ -843,7 +857,6 @@ package sau_ref_model_pkg;
         end else begin
           waits[r].state = WAIT_CANCELED;
         end
-        wait_watch[r].active = 1'b0;
         finish(r, ev.accepted, ST_OK, 64'(ws[r].ticket), 1'b1);
       end else begin
         finish(r, ev.accepted, ST_NO_WAIT, '0, 1'b1);
@@ -872,7 +885,6 @@ package sau_ref_model_pkg;
       if (lk.state inside {LOCK_HELD, LOCK_RELEASING} && int'(lk.serving) == ev.ticket) begin
         locks[ev.lock].owner      = '0;
         locks[ev.lock].state      = LOCK_RELEASING;
-        hold_watch[ev.lock].active = 1'b0;
         start_advance(b, ev.lock);
         cmd_status  = ST_OK;
         cmd_refused = 1'b0;
@@ -919,8 +931,7 @@ package sau_ref_model_pkg;
             int'(ws[q].ticket) == serving && !in_reset[q]) begin
           waits[q].state = WAIT_FREE;
           loop_freed[q]  = 1'b1;
-          wait_watch[q].active = 1'b0;
-          grant(l, q, serving);
+          grant(l, q);
           upgrade_take(q, l, serving);
           end_loop(b, l, serving);
           return;
@@ -941,7 +952,6 @@ package sau_ref_model_pkg;
                      int'(ws[q].ticket) == serving) begin
           waits[q].state = WAIT_FREE;
           loop_freed[q]  = 1'b1;
-          wait_watch[q].active = 1'b0;
           found = 1;
         end
       end
@@ -1165,48 +1175,81 @@ package sau_ref_model_pkg;
     // ========================================================================
     // Fairness monitor
     // ========================================================================
-    // spec: a wait or hold started in cycle s has lasted c - s + 1 cycles at
-    // the end of cycle c, and the cycle that ends it is not counted. Limits of
-    // zero are live, so every wait and hold is flagged until software
-    // programs the limits.
-    protected function void update_fairness();
+    // Runs before the lock banks, so waits and locks are those of the start of
+    // the cycle, and limits and class map are those of the start of the
+    // previous cycle.
+    // spec: limits of zero are live, so every wait and hold is flagged until
+    // software programs the limits.
+    // spec: the logged length is the length in the flag cycle, which is more
+    // than the limit plus one when a lowered limit brings the flag forward.
+    // spec: a flag that finds its record queued still raises starve_o.
+    // spec: a requester reset ends a wait in the first cycle in reset, and
+    // that cycle is still timed as the last cycle of the wait.
+    protected function void flag_fairness();
       bit any;
       any = 1'b0;
+
+      // Waits
       for (int r = 0; r < ReqCount; r++) begin
-        if (wait_watch[r].active && !wait_watch[r].flagged &&
-            (now - wait_watch[r].start + 1) > longint'(wait_limit[class_of(wait_watch[r].lock)])) begin
-          wait_watch[r].flagged = 1'b1;
-          log_event(wait_watch[r], 1'b0);
-          any = 1'b1;
+        int l;
+        l = int'(waits[r].lock);
+        if (waits[r].state == WAIT_WAITING && !wait_flagged[r] &&
+            now - wait_start[r] > longint'(wait_limit_prior[class_of(l)])) begin
+          wait_flagged[r] = 1'b1;
+          any             = 1'b1;
+          capture(r, l, int'(waits[r].ticket), r, 1'b0, now - wait_start[r]);
         end
       end
+
+      // Holds
       for (int l = 0; l < LockCount; l++) begin
-        if (hold_watch[l].active && !hold_watch[l].flagged &&
-            (now - hold_watch[l].start + 1) > longint'(hold_limit[class_of(l)])) begin
-          hold_watch[l].flagged = 1'b1;
-          log_event(hold_watch[l], 1'b1);
-          any = 1'b1;
+        if (locks[l].state == LOCK_HELD && !hold_flagged[l] &&
+            now - hold_grant[l] > longint'(hold_limit_prior[class_of(l)])) begin
+          hold_flagged[l] = 1'b1;
+          any             = 1'b1;
+          capture(ReqCount + l, l, int'(locks[l].serving), int'(locks[l].owner), 1'b1,
+                  now - hold_grant[l]);
         end
       end
       starve_reg = any;
+
+      // Register view for the next cycle
+      wait_limit_prior = wait_limit;
+      hold_limit_prior = hold_limit;
+      class_map_prior  = class_map;
     endfunction
 
-    // spec: an event that finds the event FIFO full is dropped and is not
-    // counted, and "pending bit" means IRQ_STATUS[0]. The logged length is the
-    // length that crossed the limit. Events of one cycle enter waits first, by
-    // requester, then holds, by lock. A read of EVENT_WAIT in the same cycle
-    // pops before the push.
-    protected function void log_event(watch_t w, bit hold);
-      fair_event_t ev;
-      if (events.size() >= EventDepth) return;
-      ev.lock      = w.lock;
-      ev.ticket    = w.ticket;
-      ev.requester = w.requester;
-      ev.hold      = hold;
-      ev.length    = now - w.start + 1;
-      events.push_back(ev);
-      class_events[class_of(w.lock)]++;
-      if (irq_status[0]) reflagged++;
+    // spec: CLASS_EVENTS counts an event when it is captured into its record,
+    // in the class that gave the limit. A flag in the cycle in which its record
+    // enters the FIFO finds the record still queued.
+    protected function void capture(int index, int lock, int ticket, int requester, bit hold,
+                                    longint length);
+      if (fair_record[index].queued) begin
+        reflagged++;
+        return;
+      end
+      fair_record[index] = '{queued: 1'b1, lock: lock, ticket: ticket, requester: requester,
+                             hold: hold, length: length};
+      queued_count++;
+      class_events[class_of(lock)]++;
+    endfunction
+
+    // spec: a record captured in cycle c enters the FIFO at the end of c + 1
+    // at the earliest. Room is judged on the FIFO level at the start of the
+    // cycle, so an EVENT_WAIT read in the same cycle frees no room for it.
+    protected function int pick_record();
+      if (queued_count == 0 || events.size() >= EventDepth) return -1;
+      foreach (fair_record[i]) begin
+        if (fair_record[i].queued) return i;
+      end
+      return -1;
+    endfunction
+
+    protected function void enter_record(int index);
+      if (index < 0) return;
+      events.push_back(fair_record[index]);
+      fair_record[index].queued = 1'b0;
+      queued_count--;
       irq_status[0]  = 1'b1;
       irq_set_now[0] = 1'b1;
     endfunction
@@ -1307,6 +1350,8 @@ package sau_ref_model_pkg;
     endfunction
 
     // Read side effects use the state at the start of the cycle.
+    // spec: EVENT_LOCK and EVENT_WAIT read zero while the event FIFO is empty,
+    // and an EVENT_WAIT read then pops nothing.
     protected function void apb_read_effects(sau_cycle_in_t in);
       if (cmd_state != CMD_IDLE) return;
       if (!(in.psel === 1'b1 && in.penable === 1'b1) || in.pwrite === 1'b1) return;

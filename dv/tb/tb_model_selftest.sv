@@ -15,6 +15,9 @@ module tb_model_selftest;
   int             passed;
   int             failed;
   int             reset_cycle;
+  int             access_cycle;
+
+  localparam logic [31:0] QuietLimit = 32'd100_000;
 
   // ==========================================================================
   // Harness
@@ -126,9 +129,10 @@ module tb_model_selftest;
       tick();
       if (trace[c].pready) break;
     end
-    in.psel    = 1'b0;
-    in.penable = 1'b0;
-    error      = trace[c].pslverr;
+    in.psel      = 1'b0;
+    in.penable   = 1'b0;
+    error        = trace[c].pslverr;
+    access_cycle = c;
     return trace[c].prdata;
   endfunction
 
@@ -151,8 +155,9 @@ module tb_model_selftest;
     end
     in.psel    = 1'b0;
     in.penable = 1'b0;
-    in.pwrite  = 1'b0;
-    error      = trace[c].pslverr;
+    in.pwrite    = 1'b0;
+    error        = trace[c].pslverr;
+    access_cycle = c;
     return c - first + 1;
   endfunction
 
@@ -167,6 +172,51 @@ module tb_model_selftest;
     return current() - 1;
   endfunction
 
+  // Acknowledge the pending drain request of a port in cycle d
+  function automatic void drain_at(int r, int d);
+    run_to(d);
+    check(model.predict(in).drain_req[r], $sformatf("drain request of port %0d high in %0d", r, d));
+    in.drain_ack[r] = 1'b1;
+    tick();
+    in.drain_ack[r] = 1'b0;
+  endfunction
+
+  function automatic void set_reg(int addr, logic [31:0] data);
+    bit error;
+    void'(apb_write(12'(addr), data, error));
+    check(!error, $sformatf("write of register 0x%03h accepted", addr));
+  endfunction
+
+  function automatic logic [31:0] get_reg(int addr);
+    bit          error;
+    logic [31:0] data;
+    data = apb_read(12'(addr), error);
+    check(!error, $sformatf("read of register 0x%03h accepted", addr));
+    return data;
+  endfunction
+
+  // Starvation flag high in exactly the listed cycles of [from, to]
+  function automatic bit starve_in(int from, int to, int first_high, int last_high);
+    run_to(to + 1);
+    for (int c = from; c <= to; c++) begin
+      if (trace[c].starve != (c >= first_high && c <= last_high)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Pop the head of the event FIFO and compare it
+  function automatic void expect_event(int lock, int ticket, int requester, bit hold,
+                                       int length, string text);
+    logic [31:0] word;
+    logic [31:0] cycles;
+    word   = get_reg(RegEventLock);
+    cycles = get_reg(RegEventWait);
+    check(word == {7'd0, hold, 3'd0, 5'(requester), 8'(ticket), 8'(lock)} &&
+          cycles == 32'(length),
+          $sformatf("%s: event 0x%08h length %0d, expected lock %0d ticket %0d requester %0d length %0d",
+                    text, word, cycles, lock, ticket, requester, length));
+  endfunction
+
   // ==========================================================================
   // Scenarios
   // ==========================================================================
@@ -174,8 +224,11 @@ module tb_model_selftest;
   int          t;
   int          c;
   int          d;
+  int          x;
+  int          w;
   bit          error;
   logic [31:0] value;
+  logic [31:0] class1_base;
 
   initial begin
     passed = 0;
@@ -358,12 +411,12 @@ module tb_model_selftest;
     // Time base read
     t = issue(0, make_req(OP_TIME_READ, 16'h0000));
     c = find_rsp(0, t + 1, t + 8);
-    check(c > 0 && trace[c].rsp[0].data == 64'(t + 2 - reset_cycle), "time read returns T(a+1)");
+    check(c > 0 && trace[c].rsp[0].data == 64'(t) + 64'd2 - 64'(reset_cycle), "time read returns T(a+1)");
 
     // Timed doorbell
     rsp = call(0, make_req(OP_DB_ENABLE, 16'h0040, 64'h1), "enable");
     t = current();
-    c = issue(0, make_req(OP_DB_ARM, 16'h0040, 64'(t + 100 - reset_cycle)));
+    c = issue(0, make_req(OP_DB_ARM, 16'h0040, 64'(t) + 64'd100 - 64'(reset_cycle)));
     check(c == t, "arm taken at once");
     run_to(t + 110);
     check(!trace[t + 101].db_irq[2] && trace[t + 102].db_irq[2],
@@ -412,7 +465,7 @@ module tb_model_selftest;
     // Frame pulse fires a doorbell whose compare value it skipped
     rsp = call(0, make_req(OP_DB_ENABLE, 16'h0060, 64'h2), "enable");
     t = current();
-    c = issue(0, make_req(OP_DB_ARM, 16'h0061, 64'(t + 50 - reset_cycle)));
+    c = issue(0, make_req(OP_DB_ARM, 16'h0061, 64'(t) + 64'd50 - 64'(reset_cycle)));
     run_to(t + 10);
     d = current();
     in.frame_pulse = 1'b1;
@@ -425,14 +478,162 @@ module tb_model_selftest;
     check(c > 0 && trace[c].rsp[0].data == {41'd1, 23'(t + 2 - (d + 1))},
           "time base restarts the cycle count after the pulse");
 
-    // Starvation flag one cycle after the hold limit is passed
+    // Hold limit of 10 on a take granted in x
     c = apb_write(12'h050, 32'd10, error);
     t = issue(16, make_req(OP_TAKE, 16'd52));
-    run_to(t + 16);
-    check(!trace[t + 12].starve && trace[t + 13].starve && !trace[t + 14].starve,
-          "starvation flag in x+11 for a hold limit of 10");
+    check(starve_in(t + 2, t + 18, t + 14, t + 14), "starvation flag in x+12 for a hold limit of 10");
     value = apb_read(12'h030, error);
     check(value[0] == 1'b1, "fairness event logged in IRQ_STATUS");
+
+    // ========================================================================
+    // Fairness monitor
+    // ========================================================================
+    // Class 1 has a wait limit of 6 (locks 1, 5, 9, 13, 40, 44), class 2 a
+    // hold limit of 8 (lock 2), class 3 a wait limit of 100 (lock 3).
+    block_reset();
+    for (int k = 0; k < 4; k++) begin
+      set_reg(RegWaitLimit + 4 * k, QuietLimit);
+      set_reg(RegHoldLimit + 4 * k, QuietLimit);
+    end
+    set_reg(RegWaitLimit + 4, 32'd6);
+    set_reg(RegHoldLimit + 8, 32'd8);
+    set_reg(RegWaitLimit + 12, 32'd100);
+    set_reg(RegClassMap, (32'd1 << 2) | (32'd2 << 4) | (32'd3 << 6) | (32'd1 << 10) |
+                         (32'd1 << 18) | (32'd1 << 26));
+    set_reg(RegClassMap + 8, (32'd1 << 16) | (32'd1 << 24));
+    set_reg(RegCtrl, 32'd1);
+    check(get_reg(RegWaitLimit + 4) == 32'd6, "WAIT_LIMIT1 reads back");
+
+    // Wait flagged at x+L+2
+    rsp = call(0, make_req(OP_TAKE, 16'd1), "take");
+    t = issue(1, make_req(OP_TAKE, 16'd1));
+    x = t + 2;
+    check(starve_in(x, x + 14, x + 8, x + 8), "wait of limit 6 flagged once in x+8");
+    check(!trace[x + 8].sup_irq && trace[x + 9].sup_irq,
+          "record enters the FIFO one cycle after the flag");
+    check(get_reg(RegEventLevel) == 32'd1, "one event in the FIFO");
+    expect_event(1, 1, 1, 1'b0, 7, "wait at limit");
+    check(get_reg(RegEventLevel) == 32'd0, "EVENT_WAIT read pops the event");
+    check(get_reg(RegClassEvents + 4) == 32'd1, "CLASS_EVENTS1 counts the event");
+    set_reg(RegIrqStatus, 32'd1);
+    run_to(current() + 1);
+    check(!trace[current() - 1].sup_irq, "supervisor interrupt falls after the clear");
+    rsp = call(0, make_req(OP_RELEASE, 16'd1), "release");
+    d = drain(0);
+    check(find_bcast(1, d + 1, d + 8) == d + 4, "flagged waiter of lock 1 granted");
+
+    // Wait granted in the cycle in which it exceeds
+    rsp = call(0, make_req(OP_TAKE, 16'd5), "take");
+    rsp = call(0, make_req(OP_RELEASE, 16'd5), "release");
+    t = issue(2, make_req(OP_TAKE, 16'd5));
+    x = t + 2;
+    drain_at(0, x + 4);
+    check(starve_in(x, x + 14, x + 8, x + 8), "wait granted in x+7 is flagged");
+    check(trace[x + 8].bcast[1].valid && trace[x + 8].bcast[1].lock == 8'd5 &&
+          trace[x + 8].bcast[1].serving == 8'd1, "grant of the flagged wait broadcast in x+8");
+    expect_event(5, 1, 2, 1'b0, 7, "wait granted at limit");
+
+    // Wait granted one cycle earlier
+    rsp = call(0, make_req(OP_TAKE, 16'd9), "take");
+    rsp = call(0, make_req(OP_RELEASE, 16'd9), "release");
+    t = issue(3, make_req(OP_TAKE, 16'd9));
+    x = t + 2;
+    drain_at(0, x + 3);
+    check(starve_in(x, x + 14, -1, -1), "wait granted in x+6 is not flagged");
+    check(trace[x + 7].bcast[1].valid && trace[x + 7].bcast[1].lock == 8'd9,
+          "grant of the unflagged wait broadcast in x+7");
+    check(get_reg(RegEventLevel) == 32'd0, "no event for the unflagged wait");
+    check(get_reg(RegClassEvents + 4) == 32'd2, "CLASS_EVENTS1 counts two events");
+
+    // Hold limit of 8
+    t = issue(4, make_req(OP_TAKE, 16'd2));
+    x = t + 2;
+    check(starve_in(x, x + 14, x + 10, x + 10), "hold of limit 8 flagged once in h+10");
+    check(trace[t + 5].rsp[4].data == 64'h100, "hold take granted at once");
+    expect_event(2, 0, 4, 1'b1, 9, "hold at limit");
+    check(get_reg(RegClassEvents + 8) == 32'd1, "CLASS_EVENTS2 counts the hold");
+
+    // Wait limit lowered from 100 to 4 twenty cycles into the wait
+    rsp = call(0, make_req(OP_TAKE, 16'd3), "take");
+    t = issue(5, make_req(OP_TAKE, 16'd3));
+    x = t + 2;
+    run_to(x + 20);
+    set_reg(RegWaitLimit + 12, 32'd4);
+    w = access_cycle;
+    check(w == x + 21, "limit written in x+21");
+    check(starve_in(x, w + 8, w + 3, w + 3), "lowered limit applies from the cycle after next");
+    expect_event(3, 1, 5, 1'b0, w + 2 - x, "wait under a lowered limit");
+    rsp = call(0, make_req(OP_RELEASE, 16'd3), "release");
+    d = drain(0);
+    check(find_bcast(3, d + 1, d + 8) == d + 4, "flagged waiter of lock 3 granted");
+
+    // Canceled waits, one at the limit and one past it
+    rsp = call(6, make_req(OP_TAKE, 16'd13), "take");
+    t = issue(7, make_req(OP_TAKE, 16'd13));
+    x = t + 2;
+    run_to(x + 4);
+    c = issue(7, make_req(OP_CANCEL, 16'd13));
+    check(starve_in(x, x + 14, -1, -1), "wait canceled in x+6 is never flagged");
+    check(trace[c + 5].rsp_valid[7] && trace[c + 5].rsp[7].data == 64'd1, "cancel returns ticket 1");
+    check(get_reg(RegEventLevel) == 32'd0, "no event for the canceled wait");
+    t = issue(8, make_req(OP_TAKE, 16'd13));
+    x = t + 2;
+    run_to(x + 5);
+    c = issue(8, make_req(OP_CANCEL, 16'd13));
+    check(starve_in(x, x + 14, x + 8, x + 8), "wait canceled in x+7 is flagged");
+    expect_event(13, 2, 8, 1'b0, 7, "wait canceled past its limit");
+    rsp = call(6, make_req(OP_RELEASE, 16'd13), "release");
+    d = drain(6);
+    check(find_bcast(1, d + 1, d + 10) == d + 6, "both canceled tickets skipped");
+    check(get_reg(RegReflagged) == 32'd0, "nothing reflagged so far");
+    class1_base = get_reg(RegClassEvents + 4);
+
+    // Burst of 18 waits into a 16-entry FIFO
+    rsp = call(19, make_req(OP_TAKE, 16'd40), "take");
+    rsp = call(19, make_req(OP_TAKE, 16'd44), "take");
+    t = current();
+    for (int r = 0; r < 18; r++) begin
+      in.req_valid[r] = 1'b1;
+      in.req[r]       = make_req(OP_TAKE, 16'd40);
+    end
+    tick();
+    in.req_valid = '0;
+    check(trace[t].req_ready[17:0] == '1, "burst taken in one cycle");
+    check(starve_in(t, t + 32, t + 10, t + 27), "burst flagged one wait per cycle");
+    check(get_reg(RegEventLevel) == 32'd16, "FIFO full after the burst");
+    check(get_reg(RegClassEvents + 4) == class1_base + 32'd18, "every burst wait captured");
+
+    // Reuse the wait entries on another lock while the FIFO stays full
+    t = current();
+    for (int r = 0; r < 18; r++) begin
+      in.req_valid[r] = 1'b1;
+      in.req[r]       = make_req(OP_CANCEL, 16'd40);
+    end
+    tick();
+    in.req_valid = '0;
+    c = find_rsp(17, t + 1, t + 30);
+    check(c == t + 22 && trace[c].rsp[17].data == 64'd18, "last cancel returns ticket 18");
+    t = current();
+    for (int r = 0; r < 18; r++) begin
+      in.req_valid[r] = 1'b1;
+      in.req[r]       = make_req(OP_TAKE, 16'd44);
+    end
+    tick();
+    in.req_valid = '0;
+    check(starve_in(t, t + 32, t + 10, t + 27), "reused entries flagged one per cycle");
+    check(get_reg(RegReflagged) == 32'd2, "two flags found their record queued");
+    check(get_reg(RegClassEvents + 4) == class1_base + 32'd34, "reflagged waits not counted");
+    check(get_reg(RegEventLevel) == 32'd16, "FIFO still full");
+
+    // Read back: FIFO contents, then queued records by requester
+    for (int r = 0; r < 16; r++)
+      expect_event(40, r + 1, r, 1'b0, 7, $sformatf("burst event %0d", r));
+    for (int r = 0; r < 16; r++)
+      expect_event(44, r + 1, r, 1'b0, 7, $sformatf("reused entry event %0d", r));
+    for (int r = 16; r < 18; r++)
+      expect_event(40, r + 1, r, 1'b0, 7, $sformatf("held-back record %0d", r));
+    check(get_reg(RegEventLevel) == 32'd0, "FIFO empty after the read-back");
+    check(get_reg(RegIrqStatus) == 32'd1, "IRQ_STATUS[0] set by the entries");
 
     // Summary
     $display("%0d passed, %0d failed", passed, failed);
