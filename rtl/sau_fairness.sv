@@ -1,0 +1,580 @@
+// ============================================================================
+// sau_fairness.sv
+// Wait and hold limits, event records and event FIFO
+// ============================================================================
+module sau_fairness
+  import sau_pkg::*;
+#(
+  parameter sau_cfg_t Cfg = SauClusterCfg,
+
+  localparam int unsigned NumReq     = Cfg.num_req,
+  localparam int unsigned NumLocks   = Cfg.num_locks,
+  localparam int unsigned NumClasses = Cfg.num_classes,
+  localparam int unsigned LevelW     = $clog2(Cfg.event_fifo_depth + 1),
+  localparam int unsigned LimitW     = 32,
+  localparam int unsigned CountW     = 32,
+  localparam int unsigned LengthW    = 32,
+  localparam int unsigned ClassW     = 2
+) (
+  input logic              clk_i,
+  // Assertions sample the reset as their disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic              rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input logic [StampW-1:0] stamp_i,
+
+  // Registered tables
+  input sau_wait_entry_t [  NumReq-1:0] wait_entry_i,
+  // The next-ticket counter is not timed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input sau_lock_entry_t [NumLocks-1:0] lock_table_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Limits
+  input logic [  NumLocks-1:0][ClassW-1:0] class_map_i,
+  input logic [NumClasses-1:0][LimitW-1:0] wait_limit_i,
+  input logic [NumClasses-1:0][LimitW-1:0] hold_limit_i,
+
+  // Starvation flag
+  output logic starve_o,
+
+  // Event FIFO head
+  output logic               event_valid_o,
+  output logic [LockIdW-1:0] event_lock_o,
+  output logic [TicketW-1:0] event_ticket_o,
+  output logic [ ReqIdW-1:0] event_req_o,
+  output logic               event_hold_o,
+  output logic [LengthW-1:0] event_length_o,
+  input  logic               event_pop_i,
+  output logic [ LevelW-1:0] event_level_o,
+
+  // Counters
+  output logic                              event_logged_o,
+  output logic [NumClasses-1:0][CountW-1:0] class_events_o,
+  output logic [    CountW-1:0]             reflagged_o
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int unsigned NumItems = NumReq + NumLocks;
+  localparam int unsigned Depth = Cfg.event_fifo_depth;
+  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned LockSelW = $clog2(NumLocks);
+  localparam int unsigned TallyW = $clog2(NumItems + 1);
+  localparam int unsigned TreeSize = 1 << $clog2(NumItems);
+  localparam int unsigned GroupSize = 16;
+  localparam int unsigned NumGroups = (NumItems + GroupSize - 1) / GroupSize;
+  localparam int unsigned PaddedItems = NumGroups * GroupSize;
+  localparam int unsigned SumW = StampW + 2;
+
+  typedef logic [StampW-1:0] stamp_t;
+  typedef logic [LimitW-1:0] limit_t;
+  typedef logic [LengthW-1:0] length_t;
+  typedef logic [ClassW-1:0] class_t;
+
+  typedef struct packed {
+    logic               hold;
+    logic [LockIdW-1:0] lock;
+    logic [TicketW-1:0] ticket;
+    logic [ReqIdW-1:0]  req_id;
+    length_t            length;
+  } event_t;
+
+  typedef struct packed {
+    logic [LockIdW-1:0] lock;
+    logic [TicketW-1:0] ticket;
+    length_t            length;
+  } wait_record_t;
+
+  typedef struct packed {
+    logic [TicketW-1:0] ticket;
+    logic [ReqIdW-1:0]  owner;
+    length_t            length;
+  } hold_record_t;
+
+  // ==========================================================================
+  // Configuration checks
+  // ==========================================================================
+  if (NumClasses != (1 << ClassW)) begin : g_class_check
+    $error("num_classes %0d does not match the %0d-bit class map", NumClasses, ClassW);
+  end
+
+  if (NumLocks < 2 || NumLocks > (1 << LockIdW)) begin : g_lock_check
+    $error("num_locks %0d does not fit the lock field", NumLocks);
+  end
+
+  if (NumReq > (1 << ReqIdW)) begin : g_req_check
+    $error("num_req %0d does not fit the requester field", NumReq);
+  end
+
+  if (Depth < 1) begin : g_depth_check
+    $error("event_fifo_depth must be at least one");
+  end
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  // Decides whether an item that started in the cycle of stamp start is past
+  // the limit in the cycle after the one of stamp now. The length is taken
+  // modulo the stamp width, so the sum start + limit - now - 1 is formed in
+  // two more bits and read at its top two bits. One carry chain decides.
+  //   at_or_past: now >= limit
+  //   passed:     now + 1 > limit, with now + 1 wrapping to zero
+  //   wrapped:    the stamp wrapped after the start, up to the next cycle
+  function automatic logic past_limit(stamp_t start, limit_t limit, stamp_t now, logic at_or_past,
+                                      logic passed, logic wrapped);
+    logic [SumW-1:0] sum;
+    logic            crossed;
+
+    sum     = {2'b00, start} + {2'b00, limit} + {2'b11, ~now};
+    crossed = sum[SumW-1] || (!at_or_past && !sum[SumW-2]);
+    return (passed && wrapped) || ((passed ^ wrapped) && crossed);
+  endfunction
+
+  // Balanced adder tree
+  function automatic logic [TallyW-1:0] count_ones(logic [NumItems-1:0] bits);
+    logic [TreeSize-1:0][TallyW-1:0] level;
+
+    level = '0;
+    for (int unsigned i = 0; i < NumItems; i++) begin
+      level[i] = TallyW'(bits[i]);
+    end
+    for (int unsigned span = TreeSize >> 1; span > 0; span = span >> 1) begin
+      for (int unsigned i = 0; i < span; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic [GroupSize-1:0] lowest_member(logic [GroupSize-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
+  function automatic logic [NumGroups-1:0] lowest_group(logic [NumGroups-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
+  // ==========================================================================
+  // Class limits
+  // ==========================================================================
+  logic                  stamp_max;
+  logic [NumClasses-1:0] wait_at_or_past;
+  logic [NumClasses-1:0] wait_passed;
+  logic [NumClasses-1:0] wait_zero;
+  logic [NumClasses-1:0] hold_at_or_past;
+  logic [NumClasses-1:0] hold_passed;
+  logic [NumClasses-1:0] hold_zero;
+
+  assign stamp_max = &stamp_i;
+
+  for (genvar k = 0; k < NumClasses; k++) begin : g_class
+    assign wait_at_or_past[k] = stamp_i >= wait_limit_i[k];
+    assign wait_passed[k]     = wait_at_or_past[k] && !stamp_max;
+    assign wait_zero[k]       = wait_limit_i[k] == '0;
+    assign hold_at_or_past[k] = stamp_i >= hold_limit_i[k];
+    assign hold_passed[k]     = hold_at_or_past[k] && !stamp_max;
+    assign hold_zero[k]       = hold_limit_i[k] == '0;
+  end
+
+  // The class of a flag is taken from the map of the cycle before it.
+  logic [NumLocks-1:0][ClassW-1:0] class_map_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_map_q <= '0;
+    end else begin
+      class_map_q <= class_map_i;
+    end
+  end
+
+  // ==========================================================================
+  // Wait timing
+  // ==========================================================================
+  logic    [NumReq-1:0]                 waiting;
+  logic    [NumReq-1:0]                 wait_flag;
+  class_t  [NumReq-1:0]                 wait_class;
+  logic    [NumReq-1:0]                 wait_flagged_q;
+  logic    [NumReq-1:0][NumClasses-1:0] wait_pre_q;
+  length_t [NumReq-1:0]                 wait_length;
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_wait
+    stamp_t                  start_q;
+    logic                    wrap_q;
+    logic                    wrap_d;
+    logic   [NumClasses-1:0] pre_d;
+
+    assign waiting[r] = wait_entry_i[r].state == WAIT_WAITING;
+
+    // Wrap seen since the start, including the next cycle
+    assign wrap_d = (waiting[r] && wrap_q) || stamp_max;
+
+    // Every class is evaluated, so the class lookup of the next cycle stays
+    // off this path. A wait that starts in the next cycle is one cycle long
+    // there and passes only a zero limit.
+    always_comb begin
+      for (int unsigned k = 0; k < NumClasses; k++) begin
+        if (waiting[r]) begin
+          pre_d[k] = past_limit(start_q, wait_limit_i[k], stamp_i, wait_at_or_past[k],
+                                wait_passed[k], wrap_d);
+        end else begin
+          pre_d[k] = wait_zero[k];
+        end
+      end
+    end
+
+    // The start is the stamp of the cycle before the entry turns WAITING.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_q           <= '0;
+        wrap_q            <= 1'b0;
+        wait_pre_q[r]     <= '0;
+        wait_flagged_q[r] <= 1'b0;
+      end else begin
+        if (!waiting[r]) begin
+          start_q <= stamp_i;
+        end
+        wrap_q            <= wrap_d;
+        wait_pre_q[r]     <= pre_d;
+        wait_flagged_q[r] <= waiting[r] && (wait_flagged_q[r] || wait_flag[r]);
+      end
+    end
+
+    assign wait_class[r]  = class_map_q[wait_entry_i[r].lock[LockSelW-1:0]];
+    assign wait_flag[r]   = waiting[r] && wait_pre_q[r][wait_class[r]] && !wait_flagged_q[r];
+    assign wait_length[r] = stamp_i - start_q;
+  end
+
+  // ==========================================================================
+  // Hold timing
+  // ==========================================================================
+  logic    [NumLocks-1:0] held;
+  logic    [NumLocks-1:0] hold_flag;
+  logic    [NumLocks-1:0] hold_pre_q;
+  logic    [NumLocks-1:0] hold_flagged_q;
+  length_t [NumLocks-1:0] hold_length;
+
+  for (genvar l = 0; l < NumLocks; l++) begin : g_hold
+    class_t class_now;
+    logic   wrap_q;
+    logic   wrap_d;
+    logic   pre_d;
+
+    assign held[l]   = lock_table_i[l].state == LOCK_HELD;
+    assign class_now = class_map_i[l];
+    assign wrap_d    = (held[l] && wrap_q) || stamp_max;
+
+    always_comb begin
+      if (held[l]) begin
+        pre_d = past_limit(
+          lock_table_i[l].hold_start,
+          hold_limit_i[class_now],
+          stamp_i,
+          hold_at_or_past[class_now],
+          hold_passed[class_now],
+          wrap_d
+        );
+      end else begin
+        pre_d = hold_zero[class_now];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wrap_q            <= 1'b0;
+        hold_pre_q[l]     <= 1'b0;
+        hold_flagged_q[l] <= 1'b0;
+      end else begin
+        wrap_q            <= wrap_d;
+        hold_pre_q[l]     <= pre_d;
+        hold_flagged_q[l] <= held[l] && (hold_flagged_q[l] || hold_flag[l]);
+      end
+    end
+
+    assign hold_flag[l]   = held[l] && hold_pre_q[l] && !hold_flagged_q[l];
+    assign hold_length[l] = stamp_i - lock_table_i[l].hold_start;
+  end
+
+  // ==========================================================================
+  // Starvation flag
+  // ==========================================================================
+  logic [NumItems-1:0] flag;
+  logic                starve_q;
+
+  assign flag = {hold_flag, wait_flag};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_q <= 1'b0;
+    end else begin
+      starve_q <= |flag;
+    end
+  end
+
+  assign starve_o = starve_q;
+
+  // ==========================================================================
+  // Event records
+  // ==========================================================================
+  // Items are numbered waits first, then locks, which is the FIFO order.
+  logic [NumItems-1:0] pending_q;
+  logic [NumItems-1:0] picked;
+  logic [NumItems-1:0] capture;
+  logic [NumItems-1:0] reflag;
+
+  assign capture = flag & ~pending_q;
+  assign reflag  = flag & pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= (pending_q & ~picked) | capture;
+    end
+  end
+
+  wait_record_t [  NumReq-1:0] wait_record_q;
+  hold_record_t [NumLocks-1:0] hold_record_q;
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_wait_record
+    always_ff @(posedge clk_i) begin
+      if (capture[r]) begin
+        wait_record_q[r].lock   <= wait_entry_i[r].lock;
+        wait_record_q[r].ticket <= wait_entry_i[r].ticket;
+        wait_record_q[r].length <= wait_length[r];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NumLocks; l++) begin : g_hold_record
+    always_ff @(posedge clk_i) begin
+      if (capture[NumReq+l]) begin
+        hold_record_q[l].ticket <= lock_table_i[l].serving;
+        hold_record_q[l].owner  <= lock_table_i[l].owner;
+        hold_record_q[l].length <= hold_length[l];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  logic [NumClasses-1:0][NumItems-1:0] capture_by_class;
+  logic [    CountW-1:0]               reflagged_q;
+  logic [NumClasses-1:0][  CountW-1:0] class_events_q;
+
+  for (genvar k = 0; k < NumClasses; k++) begin : g_class_capture
+    for (genvar r = 0; r < NumReq; r++) begin : g_wait
+      assign capture_by_class[k][r] = capture[r] && (wait_class[r] == class_t'(k));
+    end
+    for (genvar l = 0; l < NumLocks; l++) begin : g_hold
+      assign capture_by_class[k][NumReq+l] = capture[NumReq+l] && (class_map_q[l] == class_t'(k));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reflagged_q    <= '0;
+      class_events_q <= '0;
+    end else begin
+      reflagged_q <= reflagged_q + CountW'(count_ones(reflag));
+      for (int unsigned k = 0; k < NumClasses; k++) begin
+        class_events_q[k] <= class_events_q[k] + CountW'(count_ones(capture_by_class[k]));
+      end
+    end
+  end
+
+  assign reflagged_o    = reflagged_q;
+  assign class_events_o = class_events_q;
+
+  // ==========================================================================
+  // Record pick
+  // ==========================================================================
+  // Two levels: the lowest member of every group of sixteen and the lowest
+  // group are found side by side, and the record mux follows the same split.
+  logic   [PaddedItems-1:0]                pending_padded;
+  event_t [PaddedItems-1:0]                item_event;
+  logic   [  NumGroups-1:0][GroupSize-1:0] member_first;
+  logic   [  NumGroups-1:0]                group_any;
+  logic   [  NumGroups-1:0]                group_first;
+  event_t [  NumGroups-1:0]                group_event;
+  logic                                    any_pending;
+  event_t                                  picked_event;
+  logic                                    push;
+
+  assign pending_padded = PaddedItems'(pending_q);
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_wait_view
+    assign item_event[r].hold   = 1'b0;
+    assign item_event[r].lock   = wait_record_q[r].lock;
+    assign item_event[r].ticket = wait_record_q[r].ticket;
+    assign item_event[r].req_id = ReqIdW'(r);
+    assign item_event[r].length = wait_record_q[r].length;
+  end
+
+  for (genvar l = 0; l < NumLocks; l++) begin : g_hold_view
+    assign item_event[NumReq+l].hold   = 1'b1;
+    assign item_event[NumReq+l].lock   = LockIdW'(l);
+    assign item_event[NumReq+l].ticket = hold_record_q[l].ticket;
+    assign item_event[NumReq+l].req_id = hold_record_q[l].owner;
+    assign item_event[NumReq+l].length = hold_record_q[l].length;
+  end
+
+  for (genvar i = NumItems; i < PaddedItems; i++) begin : g_pad_view
+    assign item_event[i] = '0;
+  end
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    logic [GroupSize-1:0] members;
+
+    assign members         = pending_padded[g*GroupSize+:GroupSize];
+    assign group_any[g]    = |members;
+    assign member_first[g] = lowest_member(members);
+
+    always_comb begin
+      group_event[g] = '0;
+      for (int unsigned m = 0; m < GroupSize; m++) begin
+        if (member_first[g][m]) begin
+          group_event[g] = group_event[g] | item_event[g*GroupSize+m];
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumItems; i++) begin : g_picked
+    assign picked[i] = push && group_first[i/GroupSize] && member_first[i/GroupSize][i%GroupSize];
+  end
+
+  assign any_pending = |group_any;
+  assign group_first = lowest_group(group_any);
+
+  always_comb begin
+    picked_event = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (group_first[g]) begin
+        picked_event = picked_event | group_event[g];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Event FIFO
+  // ==========================================================================
+  // Room is judged on the level at the start of the cycle, so a pop frees
+  // its entry for the next cycle only.
+  logic                pop;
+  logic   [  PtrW-1:0] write_ptr_q;
+  logic   [  PtrW-1:0] read_ptr_q;
+  logic   [LevelW-1:0] level_q;
+  event_t [ Depth-1:0] fifo_q;
+  event_t              head;
+
+  assign push = any_pending && (level_q != LevelW'(Depth));
+  assign pop  = event_pop_i && (level_q != '0);
+
+  function automatic logic [PtrW-1:0] ptr_next(logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      level_q     <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= ptr_next(write_ptr_q);
+      end
+      if (pop) begin
+        read_ptr_q <= ptr_next(read_ptr_q);
+      end
+      if (push && !pop) begin
+        level_q <= level_q + 1'b1;
+      end else if (pop && !push) begin
+        level_q <= level_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      fifo_q[write_ptr_q] <= picked_event;
+    end
+  end
+
+  // An empty FIFO shows a zero head.
+  assign head = (level_q != '0) ? fifo_q[read_ptr_q] : '0;
+
+  assign event_valid_o  = level_q != '0;
+  assign event_lock_o   = head.lock;
+  assign event_ticket_o = head.ticket;
+  assign event_req_o    = head.req_id;
+  assign event_hold_o   = head.hold;
+  assign event_length_o = head.length;
+  assign event_level_o  = level_q;
+  assign event_logged_o = push;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // FIFO
+  assert property (@(posedge clk_i) disable iff (!rst_ni) level_q <= LevelW'(Depth))
+  else $error("event FIFO level %0d above its depth", level_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (level_q == LevelW'(Depth)) && !pop |=> level_q == LevelW'(Depth))
+  else $error("event FIFO level changed while full and not popped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> level_q < LevelW'(Depth))
+  else $error("event FIFO written while full");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    picked
+  ) && ((picked & ~pending_q) == '0))
+  else $error("record pick is not one pending record");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> $onehot(picked))
+  else $error("event FIFO written without a picked record");
+
+  // Records
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (capture & pending_q) == '0)
+  else $error("event record overwritten while pending");
+
+  // Starvation flag
+  assert property (@(posedge clk_i) disable iff (!rst_ni) starve_o |-> $past(|flag))
+  else $error("starve_o without a flag in the cycle before");
+
+  // Inputs: an item keeps its identity while it lasts. A hold handed over
+  // without a cycle out of HELD would be timed as one hold.
+  for (genvar r = 0; r < NumReq; r++) begin : g_wait_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     wait_flag[r] |=> !wait_flag[r] until !waiting[r])
+    else $error("wait of requester %0d flagged twice", r);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) waiting[r] && $past(
+      waiting[r]
+    ) |-> (wait_entry_i[r].lock == $past(
+      wait_entry_i[r].lock
+    )) && (wait_entry_i[r].ticket == $past(
+      wait_entry_i[r].ticket
+    )))
+    else $error("wait entry of requester %0d changed while WAITING", r);
+  end
+
+  for (genvar l = 0; l < NumLocks; l++) begin : g_hold_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     hold_flag[l] |=> !hold_flag[l] until !held[l])
+    else $error("hold of lock %0d flagged twice", l);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held[l] && $past(
+      held[l]
+    ) |-> lock_table_i[l].hold_start == $past(
+      lock_table_i[l].hold_start
+    ))
+    else $error("lock %0d changed its hold start while HELD", l);
+  end
+`endif
+
+endmodule
