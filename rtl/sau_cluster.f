@@ -14,5 +14,6 @@ rtl/sau_timebase.sv
 rtl/sau_doorbell_core.sv
 rtl/sau_doorbell.sv
 rtl/sau_regs.sv
+rtl/sau_fairness.sv
 rtl/sau_core.sv
 rtl/sau_cluster.sv

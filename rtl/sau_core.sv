@@ -106,6 +106,31 @@ module sau_core
   logic            [    AgeW-1:0]            cmd_age;
   logic                                      cmd_accept;
 
+  localparam int unsigned LocksPerBank = Cfg.num_locks / NumBanks;
+  localparam int unsigned NumClasses   = Cfg.num_classes;
+  localparam int unsigned LevelW       = $clog2(Cfg.event_fifo_depth + 1);
+  localparam int unsigned LimitW       = 32;
+  localparam int unsigned CountW       = 32;
+  localparam int unsigned ClassW       = 2;
+
+  sau_lock_entry_t [NumBanks-1:0][LocksPerBank-1:0] bank_table;
+  sau_lock_entry_t [Cfg.num_locks-1:0]              lock_table;
+
+  logic            [Cfg.num_locks-1:0][ClassW-1:0]  class_map;
+  logic            [  NumClasses-1:0][LimitW-1:0]   wait_limit;
+  logic            [  NumClasses-1:0][LimitW-1:0]   hold_limit;
+  logic                                             event_valid;
+  logic            [     LockIdW-1:0]               event_lock;
+  logic            [     TicketW-1:0]               event_ticket;
+  logic            [      ReqIdW-1:0]               event_req;
+  logic                                             event_hold;
+  logic            [      CountW-1:0]               event_length;
+  logic                                             event_pop;
+  logic            [      LevelW-1:0]               event_level;
+  logic                                             event_logged;
+  logic            [  NumClasses-1:0][CountW-1:0]   class_events;
+  logic            [      CountW-1:0]               reflagged;
+
   logic            [   TimeW-1:0]            time_base;
   logic                                      reload;
   logic            [  FrameW-1:0]            old_frame;
@@ -179,8 +204,14 @@ module sau_core
       .wait_cancel_o(wait_cancel[bank]),
       .lookup_o     (lookup[bank]),
       .lookup_i     (lookup_hit[bank]),
-      .consume_o    (consume[bank])
+      .consume_o    (consume[bank]),
+      .lock_table_o (bank_table[bank])
     );
+  end
+
+  // Lock l is entry l / NumBanks of bank l mod NumBanks
+  for (genvar lock = 0; lock < Cfg.num_locks; lock++) begin : g_lock_table
+    assign lock_table[lock] = bank_table[lock%NumBanks][lock/NumBanks];
   end
 
   sau_waiter #(
@@ -226,6 +257,7 @@ module sau_core
     .lock_rsp_i (lock_rsp),
     .db_rsp_i   (db_rsp),
     .lane_res_i (lane_res),
+    .wait_set_i (wait_set),
     .grant_i    (grant),
     .bcast_i    (bank_bcast),
     .rsp_valid_o(rsp_valid_o),
@@ -285,11 +317,50 @@ module sau_core
     .cmd_age_o   (cmd_age),
     .cmd_accept_i(cmd_accept),
     .cmd_rsp_i   (cmd_rsp),
-    .time_i      (time_base),
-    .sup_irq_o   (sup_irq_o)
+    .time_i        (time_base),
+    .event_valid_i (event_valid),
+    .event_lock_i  (event_lock),
+    .event_ticket_i(event_ticket),
+    .event_req_i   (event_req),
+    .event_hold_i  (event_hold),
+    .event_length_i(event_length),
+    .event_pop_o   (event_pop),
+    .event_level_i (event_level),
+    .event_logged_i(event_logged),
+    .class_events_i(class_events),
+    .reflagged_i   (reflagged),
+    .class_map_o   (class_map),
+    .wait_limit_o  (wait_limit),
+    .hold_limit_o  (hold_limit),
+    .sup_irq_o     (sup_irq_o)
   );
 
-  // The fairness monitor is not part of this build yet.
-  assign starve_o = 1'b0;
+  // ==========================================================================
+  // Fairness monitor
+  // ==========================================================================
+  sau_fairness #(
+    .Cfg(Cfg)
+  ) u_fairness (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .stamp_i       (stamp_q),
+    .wait_entry_i  (wait_entry),
+    .lock_table_i  (lock_table),
+    .class_map_i   (class_map),
+    .wait_limit_i  (wait_limit),
+    .hold_limit_i  (hold_limit),
+    .starve_o      (starve_o),
+    .event_valid_o (event_valid),
+    .event_lock_o  (event_lock),
+    .event_ticket_o(event_ticket),
+    .event_req_o   (event_req),
+    .event_hold_o  (event_hold),
+    .event_length_o(event_length),
+    .event_pop_i   (event_pop),
+    .event_level_o (event_level),
+    .event_logged_o(event_logged),
+    .class_events_o(class_events),
+    .reflagged_o   (reflagged)
+  );
 
 endmodule

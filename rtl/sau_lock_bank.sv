@@ -34,7 +34,10 @@ module sau_lock_bank
   output sau_wait_cancel_t                   wait_cancel_o,
   output sau_lookup_t                        lookup_o,
   input  sau_lookup_hit_t                    lookup_i,
-  output logic                               consume_o
+  output logic                               consume_o,
+
+  // Lock table for the fairness monitor
+  output sau_lock_entry_t [Cfg.num_locks/Cfg.num_lock_banks-1:0] lock_table_o
 );
 
   // ==========================================================================
@@ -253,6 +256,11 @@ module sau_lock_bank
           cmd_rsp_d.entry  = exec_entry;
           cmd_rsp_d.status = force_acts ? ST_OK : ST_STALE;
           loop_start       = force_acts;
+          if (force_acts) begin
+            exec_write_en    = 1'b1;
+            exec_write.state = LOCK_RELEASING;
+            exec_write.owner = '0;
+          end
         end
 
         EV_INSPECT: begin
@@ -357,7 +365,8 @@ module sau_lock_bank
     end
   end
 
-  assign busy_o = busy_q;
+  assign busy_o       = busy_q;
+  assign lock_table_o = table_q;
 
   // ==========================================================================
   // Lock table
