@@ -4,23 +4,34 @@
 # ============================================================================
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD        ?= build
 VERILATOR    ?= verilator
 SLANG        ?= slang
 SIM_FILES    := rtl/asap7/fakeregfile_128x64.sv
-UNITS        := mem_lane lock_bank drain ingress doorbell
+UNITS        := mem_lane lock_bank drain ingress doorbell fairness
 
-.PHONY: all lint elab test test-unit test-unit-vl model clean
+.PHONY: all ci lint elab test test-unit test-unit-vl model clean
 
 all: lint test elab
+
+# What CI runs: every step, then one closing line over the steps
+ci:
+	@passed=0; failed=0; \
+	for step in lint elab test mutants; do \
+	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "step $$step failed"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # ============================================================================
 # Lint
 # ============================================================================
 lint:
+	@mkdir -p $(BUILD)
 	$(VERILATOR) --lint-only -Wall -Wno-fatal --top-module sau_cluster \
-	  -f rtl/sau_cluster.f $(SIM_FILES) 2>&1 | tee $(BUILD)/lint_verilator.log
+	  rtl/sau_lint.vlt -f rtl/sau_cluster.f $(SIM_FILES) 2>&1 | tee $(BUILD)/lint_verilator.log
 	@! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint_verilator.log
 	$(SLANG) --top sau_cluster -f rtl/sau_cluster.f $(SIM_FILES)
 
@@ -28,14 +39,7 @@ lint:
 # Elaboration check
 # ============================================================================
 elab:
-	@mkdir -p $(BUILD)/elab
-	cd $(BUILD)/elab && $(call ELAB_CMD,sau_cluster,$(CURDIR)/$(BUILD)/elab/cluster.f)
-
-$(BUILD)/elab/cluster.f: rtl/sau_cluster.f
-	@mkdir -p $(dir $@)
-	sed 's|^|$(CURDIR)/|' $< > $@
-
-elab: $(BUILD)/elab/cluster.f
+	$(call ELAB_CMD,sau_cluster,rtl/sau_cluster.f,$(SIM_FILES))
 
 # ============================================================================
 # Tests

@@ -99,7 +99,15 @@ module sau_doorbell
   logic                arm_at_once;
 
   assign core_in_reset = in_reset_i[NumCores-1:0];
-  assign killed        = in_reset_i[op_req_q];
+  always_comb begin
+    killed = 1'b0;
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      if (op_req_q == ReqW'(r)) begin
+        killed = in_reset_i[r];
+      end
+    end
+  end
+
   assign refused       = !op_kind_q.time_read && core_in_reset[op_core_q];
   assign live          = op_valid_q && !killed;
   assign arm_at_once   = op_data_q <= time_i;
