@@ -644,8 +644,10 @@ Offset      Name                 Access  Fields
                                          bits ``[2·(l mod 16) + 1 : 2·(l mod 16)]``
 ==========  ===================  ======  ==========================================================
 
-``sup_irq_o`` is high while any bit of ``IRQ_STATUS`` is set whose enable
-in ``CTRL`` is set.
+``sup_irq_o`` is high in every cycle in which a bit of ``IRQ_STATUS`` is set
+whose enable in ``CTRL`` is set. ``IRQ_STATUS[1]`` is set at the end of the
+cycle in which a refused command completes, so it reads as set, and raises
+``sup_irq_o``, from the cycle after ``pready_o``.
 
 10.3 Commands
 -------------

@@ -211,7 +211,22 @@ module sau_regs
   // ==========================================================================
   // Read data
   // ==========================================================================
+  // The address is decoded in the setup phase and the register is read in
+  // the access phase, so the read returns its value of the access cycle.
+  reg_e                                           sel_q;
+  logic            [           3:0]               slot_q;
   logic            [  ApbDataW-1:0]               read_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q  <= REG_NONE;
+      slot_q <= '0;
+    end else if (setup) begin
+      sel_q  <= reg_sel;
+      slot_q <= slot;
+    end
+  end
+
   logic            [  ApbDataW-1:0]               inspect0;
   logic            [  ApbDataW-1:0]               event_lock_word;
 
@@ -234,7 +249,7 @@ module sau_regs
   always_comb begin
     read_data = '0;
 
-    case (reg_sel)
+    case (sel_q)
       REG_ID:           read_data = IdValue;
       REG_CONFIG: begin
         read_data[7:0]   = 8'(Cfg.num_req);
@@ -249,14 +264,14 @@ module sau_regs
       REG_TIME_LO:      read_data = time_i[ApbDataW-1:0];
       REG_TIME_HI:      read_data = time_hi_q;
       REG_IRQ_STATUS:   read_data = ApbDataW'(irq_status_q);
-      REG_WAIT_LIMIT:   read_data = wait_limit_q[slot[1:0]];
-      REG_HOLD_LIMIT:   read_data = hold_limit_q[slot[1:0]];
+      REG_WAIT_LIMIT:   read_data = wait_limit_q[slot_q[1:0]];
+      REG_HOLD_LIMIT:   read_data = hold_limit_q[slot_q[1:0]];
       REG_EVENT_LEVEL:  read_data = ApbDataW'(event_level_i);
       REG_EVENT_LOCK:   read_data = event_lock_word;
       REG_EVENT_WAIT:   read_data = event_valid_i ? event_length_i : '0;
-      REG_CLASS_EVENTS: read_data = class_events_i[slot[1:0]];
+      REG_CLASS_EVENTS: read_data = class_events_i[slot_q[1:0]];
       REG_REFLAGGED:    read_data = reflagged_i;
-      REG_CLASS_MAP:    read_data = class_map_q[slot];
+      REG_CLASS_MAP:    read_data = class_map_q[slot_q];
       default:          read_data = '0;
     endcase
   end
@@ -264,11 +279,9 @@ module sau_regs
   // ==========================================================================
   // Transfer state
   // ==========================================================================
-  // Read data, error and the event pop are decided in the setup phase, so
-  // the access phase drives them from registers.
-  logic [ApbDataW-1:0] rdata_q;
+  // The error and the command are decided in the setup phase
   logic                error_q;
-  logic                pop_q;
+  logic                read_access;
   logic                cmd_write_q;
   logic                cmd_issued_q;
   logic                range_refused_q;
@@ -277,27 +290,27 @@ module sau_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_q         <= '0;
       error_q         <= 1'b0;
-      pop_q           <= 1'b0;
       cmd_write_q     <= 1'b0;
       range_refused_q <= 1'b0;
-      time_hi_q       <= '0;
     end else if (setup) begin
-      rdata_q         <= pwrite_i ? '0 : read_data;
       error_q         <= access_error;
-      pop_q           <= !pwrite_i && reg_sel == REG_EVENT_WAIT && event_valid_i;
       cmd_write_q     <= pwrite_i && reg_sel == REG_CMD && !cmd_lock_range;
       range_refused_q <= pwrite_i && reg_sel == REG_CMD && cmd_lock_range;
-      if (!pwrite_i && reg_sel == REG_TIME_LO) begin
-        time_hi_q <= time_i[TimeW-1:ApbDataW];
-      end
     end else if (done) begin
-      rdata_q         <= '0;
       error_q         <= 1'b0;
-      pop_q           <= 1'b0;
       cmd_write_q     <= 1'b0;
       range_refused_q <= 1'b0;
+    end
+  end
+
+  assign read_access = access && !pwrite_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_hi_q <= '0;
+    end else if (read_access && sel_q == REG_TIME_LO) begin
+      time_hi_q <= time_i[TimeW-1:ApbDataW];
     end
   end
 
@@ -359,9 +372,9 @@ module sau_regs
   // ==========================================================================
   assign done        = access && (!cmd_write_q || cmd_done);
   assign pready_o    = !cmd_write_q || cmd_done;
-  assign prdata_o    = rdata_q;
+  assign prdata_o    = read_access ? read_data : '0;
   assign pslverr_o   = done && (error_q || (cmd_write_q && rsp.status != ST_OK));
-  assign event_pop_o = pop_q;
+  assign event_pop_o = read_access && sel_q == REG_EVENT_WAIT && event_valid_i;
 
   // ==========================================================================
   // Register writes
