@@ -1,0 +1,55 @@
+# ============================================================================
+# dv.mk
+# Cluster top-level test runs
+# ============================================================================
+
+TOP_TESTS    := dv/tests/tests.list
+TOP_FILES    := dv/tb/files.f
+TOP_SIM_DIR  := $(BUILD)/tb
+TOP_VL_DIR   := $(BUILD)/vl
+TOP_VL_BIN   := $(TOP_VL_DIR)/tb_cluster/vtb
+TOP_TIMEOUT  ?= 900
+TOP_JOBS     ?= $(shell nproc)
+VERILATOR    ?= verilator
+
+# Every run must exit cleanly, print its own result line and report no error.
+# Assertions in the design count too, because Verilator keeps running after
+# them once the error limit is raised.
+define TOP_RUN_ALL
+	@mkdir -p $(2)
+	@passed=0; failed=0; \
+	while read -r name seed args; do \
+	  case "$$name" in ''|'#'*) continue ;; esac; \
+	  log=$(2)/$$name.$$seed.log; \
+	  timeout $(TOP_TIMEOUT) $(1) < /dev/null > $$log 2>&1; \
+	  status=$$?; \
+	  if [ $$status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$$' $$log && \
+	     ! grep -Eq '%Error|^ERROR' $$log; then \
+	    passed=$$((passed + 1)); echo "pass $$name $$seed"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$name $$seed (exit $$status, $$log)"; \
+	  fi; \
+	done < $(TOP_TESTS); \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+endef
+
+.PHONY: test-top test-top-vl
+
+# ============================================================================
+# Simulator of record
+# ============================================================================
+test-top:
+	$(call TOP_RUN_ALL,$(SIM_RUN) -f $(TOP_FILES) --top tb_cluster --seed $$seed +TEST=$$name +SEED=$$seed $$args,$(TOP_SIM_DIR))
+
+# ============================================================================
+# Verilator
+# ============================================================================
+$(TOP_VL_BIN): $(TOP_FILES) $(wildcard rtl/*.sv rtl/*.f rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh)
+	@mkdir -p $(TOP_VL_DIR)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal --top-module tb_cluster \
+	  -f $(TOP_FILES) -Mdir $(TOP_VL_DIR)/tb_cluster -o vtb -j $(TOP_JOBS) \
+	  > $(TOP_VL_DIR)/build.log 2>&1 || { tail -n 20 $(TOP_VL_DIR)/build.log; exit 1; }
+
+test-top-vl: $(TOP_VL_BIN)
+	$(call TOP_RUN_ALL,$(TOP_VL_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed +verilator+error+limit+1000000 $$args,$(TOP_VL_DIR))
