@@ -531,27 +531,67 @@ doorbell of the core is pending. It is low in every cycle in which core
 8 Fabric build
 ==============
 
-The fabric build accepts one request per cycle on its request channel. Each
-transfer carries a 5-bit source ID and a 6-bit tag. Up to
-``fabric_table_depth`` requests are outstanding in a shared table; the
-channel is ready while the table has room. Each source is one requester
-with a virtual port that offers the source's requests to the targets in
-arrival order, with the rules of section 4. Responses leave with their
-source and tag, out of order between sources, on a channel with
-backpressure.
+8.1 Request channel
+-------------------
 
-A request that reuses a source and tag that is still outstanding is
-accepted and answered as any other; the fabric does not match responses by
-tag alone. A request from a source in reset is taken by the channel and
-discarded: it changes no state and gets no response, so a source held in
-reset never blocks the channel.
+The fabric build has one request channel and one response channel in place
+of the 20 ports. Each request transfer carries a 5-bit source ID and a
+6-bit tag besides the request fields. Each source is one requester, and
+everything that sections 3 to 7 say of requester ``s`` holds for source
+``s``.
 
-A grant of a waiting take is sent as a now-serving message
-(``kind = FAB_SERVING``) to the granted source with the lock in
-``data[7:0]`` and the ticket in ``data[15:8]``, unless the take's own
-response is marked granted. Messages wait in a four-write message FIFO, and
-a lock bank starts a serving advance only while an entry of that FIFO is
-reserved for it.
+``fab_req_ready_o`` is high in cycle ``c`` when the shared table of
+``fabric_table_depth`` entries has a free entry at the start of ``c``. A
+request taken in cycle ``t`` is written into the lowest free entry, unless
+its source is in reset in ``t``: such a request is taken and discarded. It
+changes no state and gets no response, so a source held in reset never
+blocks the channel.
+
+Each source has a virtual port, which behaves as port ``s`` of the cluster
+build with a queue of ``port_queue_depth`` entries. The table offers each
+source's requests to its virtual port in arrival order, the oldest from
+cycle ``t + 1`` on, so a request taken in ``t`` with nothing ahead of it is
+taken by the virtual port in ``t + 1``, accepted by its target in ``t + 2``
+and answered by the target in ``t + 6``. Requests of one source therefore
+keep their order, also on one address. The table never holds up a source
+behind another, and the channel stays ready while the table has room.
+
+A request that reuses a source and tag still outstanding is accepted and
+handled as any other, and both responses carry the same tag.
+
+8.2 Response channel
+--------------------
+
+The response channel carries two kinds of transfers (``sau_fab_rsp_t``):
+
+* A response (``kind = FAB_RSP``) with the request's source and tag and the
+  response of section 3. A response that the target gives in cycle ``r`` is
+  pending from ``r + 1``. Its table entry is freed at the end of the cycle
+  in which the response is taken from the channel.
+* A now-serving message (``kind = FAB_SERVING``) to a waiter granted by a
+  serving advance, with the lock in ``data[7:0]`` and the ticket in
+  ``data[15:8]``, tag zero and status ``ST_OK``. It is pending from the
+  cycle after the final loop step, the cycle in which the cluster build
+  broadcasts. No message is sent when the waiter's take response is marked
+  granted (section 5.2). Free locks and skips send nothing.
+
+The channel is valid in every cycle in which a transfer is pending, and a
+transfer once presented stays unchanged until ``fab_rsp_ready_i`` is high.
+The order among pending transfers is free.
+
+Each lock bank has one message entry. In the fabric build a release
+completion or a force-advance is offered to its lock bank (section 4.3)
+only while that bank's message entry is empty at the start of the cycle,
+so a grant message is never lost under backpressure.
+
+8.3 Source reset
+----------------
+
+A source reset (``req_rst_ni[s]``) has the meaning of section 9.2. In every
+cycle in which source ``s`` is in reset, its table entries are freed at the
+end of the cycle: requests not yet taken by the virtual port, requests in
+flight in the block, and responses not yet sent. A now-serving message
+already pending for ``s`` is still sent.
 
 9 Resets
 ========
