@@ -1,0 +1,424 @@
+// ============================================================================
+// sau_drain.sv
+// Release queues, drain handshake and completion offers
+// ============================================================================
+module sau_drain
+  import sau_pkg::*;
+#(
+  parameter sau_cfg_t Cfg = SauClusterCfg
+) (
+  input logic clk_i,
+  // Assertions sample the reset as their disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Releases
+  input  logic          [       Cfg.num_req-1:0] rel_accept_i,
+  input  sau_rel_push_t [Cfg.num_lock_banks-1:0] rel_push_i,
+  output logic          [       Cfg.num_req-1:0] rel_room_o,
+
+  // Completion offers
+  output sau_rel_cand_t [Cfg.num_lock_banks-1:0][Cfg.num_req-1:0] rel_cand_o,
+  input  sau_rel_pop_t  [Cfg.num_lock_banks-1:0]                  rel_pop_i,
+
+  // Drain handshake
+  output logic [Cfg.num_req-1:0] drain_req_o,
+  input  logic [Cfg.num_req-1:0] drain_ack_i
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int unsigned NumReq = Cfg.num_req;
+  localparam int unsigned NumBanks = Cfg.num_lock_banks;
+  localparam int unsigned Depth = Cfg.release_queue_depth;
+  localparam int unsigned CountW = $clog2(Depth + 2);
+  localparam int unsigned QuietCycles = Cfg.drain_quiet_cycles;
+  localparam int unsigned QuietW = (QuietCycles > 2) ? $clog2(QuietCycles) : 1;
+
+  localparam logic [AgeW-1:0] AgeMax = AgeW'((1 << Cfg.age_bits) - 1);
+
+  typedef struct packed {
+    logic [LockIdW-1:0] lock;
+    logic [TicketW-1:0] ticket;
+  } rel_entry_t;
+
+  // Lock bank is the lock number modulo the bank count.
+  localparam logic [LockIdW-1:0] BankMask = LockIdW'(NumBanks - 1);
+
+  function automatic logic on_bank(logic [LockIdW-1:0] lock, logic [LockIdW-1:0] bank);
+    return (lock & BankMask) == bank;
+  endfunction
+
+  // ==========================================================================
+  // Configuration checks
+  // ==========================================================================
+  if (Depth < 1 || Depth > (1 << SlotW)) begin : g_depth_check
+    $error("release_queue_depth %0d does not fit the slot field", Depth);
+  end
+
+  if ((NumBanks & (NumBanks - 1)) != 0) begin : g_bank_count_check
+    $error("num_lock_banks %0d is not a power of two", NumBanks);
+  end
+
+  if (Cfg.age_bits < 1 || Cfg.age_bits > AgeW) begin : g_age_check
+    $error("age_bits %0d does not fit the age field", Cfg.age_bits);
+  end
+
+  // ==========================================================================
+  // Quiet period after the block reset
+  // ==========================================================================
+  // The count starts at drain_quiet_cycles - 1 in the first cycle out of
+  // reset, so a rise is first allowed in the cycle before the first one in
+  // which a request may be high.
+  logic quiet_done;
+
+  if (QuietCycles > 1) begin : g_quiet
+    logic [QuietW-1:0] quiet_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        quiet_q <= QuietW'(QuietCycles - 1);
+      end else if (quiet_q != '0) begin
+        quiet_q <= quiet_q - QuietW'(1);
+      end
+    end
+
+    assign quiet_done = quiet_q == '0;
+  end else begin : g_no_quiet
+    assign quiet_done = 1'b1;
+  end
+
+  // ==========================================================================
+  // Release queues
+  // ==========================================================================
+  for (genvar r = 0; r < NumReq; r++) begin : g_req
+    logic       [   Depth-1:0]            valid_q;
+    logic       [   Depth-1:0]            covered_q;
+    logic       [   Depth-1:0]            done_q;
+    rel_entry_t [   Depth-1:0]            entry_q;
+    logic       [   Depth-1:0][ AgeW-1:0] age_q;
+    // older_q[i][j] is set when entry j went in before entry i.
+    logic       [   Depth-1:0][Depth-1:0] older_q;
+    // Completions by bank, kept in flops so that the offer to the bank
+    // arbiters starts from a register.
+    logic       [NumBanks-1:0][Depth-1:0] offer_q;
+    logic                                 accept_q;
+    logic                                 drain_q;
+
+    logic       [   Depth-1:0]            valid_d;
+    logic       [   Depth-1:0]            covered_d;
+    logic       [   Depth-1:0]            done_d;
+    logic       [   Depth-1:0][ AgeW-1:0] age_d;
+    logic       [   Depth-1:0][Depth-1:0] older_d;
+    logic       [NumBanks-1:0][Depth-1:0] offer_d;
+    logic                                 drain_d;
+
+    // ------------------------------------------------------------------------
+    // Push
+    // ------------------------------------------------------------------------
+    logic       [NumBanks-1:0]            push_hit;
+    logic                                 push_valid;
+    rel_entry_t                           push_entry;
+    logic       [   Depth-1:0]            free_slot;
+    logic       [   Depth-1:0]            write;
+
+    always_comb begin
+      push_entry = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        push_hit[b] = rel_push_i[b].valid && (rel_push_i[b].req_id == ReqIdW'(r));
+        if (push_hit[b]) begin
+          push_entry = push_entry | {rel_push_i[b].lock, rel_push_i[b].ticket};
+        end
+      end
+    end
+
+    assign push_valid = |push_hit;
+
+    // Lowest free slot
+    always_comb begin
+      logic taken;
+      taken = 1'b0;
+      for (int unsigned i = 0; i < Depth; i++) begin
+        free_slot[i] = !valid_q[i] && !taken;
+        taken        = taken || !valid_q[i];
+      end
+    end
+
+    assign write = push_valid ? free_slot : '0;
+
+    // ------------------------------------------------------------------------
+    // Pop
+    // ------------------------------------------------------------------------
+    logic [Depth-1:0] pop_hit;
+
+    always_comb begin
+      pop_hit = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        for (int unsigned i = 0; i < Depth; i++) begin
+          if (rel_pop_i[b].valid
+              && (rel_pop_i[b].req_id == ReqIdW'(r))
+              && (rel_pop_i[b].slot == SlotW'(i))) begin
+            pop_hit[i] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Drain handshake
+    // ------------------------------------------------------------------------
+    logic ack_taken;
+    logic rise;
+
+    assign ack_taken = drain_q && drain_ack_i[r];
+    assign rise      = !drain_q && !drain_ack_i[r] && quiet_done && |(valid_q & ~covered_q);
+    assign drain_d   = rise || (drain_q && !ack_taken);
+
+    // ------------------------------------------------------------------------
+    // Entry update
+    // ------------------------------------------------------------------------
+    // A rise covers every entry present now, and an acknowledgment completes
+    // every covered one. A written slot starts neither covered nor done.
+    assign valid_d   = (valid_q & ~pop_hit) | write;
+    assign covered_d = valid_d & ~write & (rise ? valid_q : covered_q);
+    assign done_d    = valid_d & ~write & (ack_taken ? covered_q : done_q);
+
+    for (genvar i = 0; i < Depth; i++) begin : g_entry
+      assign age_d[i] = !(valid_q[i] && done_q[i]) ? '0
+                      : (age_q[i] == AgeMax)         ? AgeMax
+                      :                                age_q[i] + AgeW'(1);
+
+      assign older_d[i] = write[i] ? valid_q : (older_q[i] & ~write);
+
+      for (genvar b = 0; b < NumBanks; b++) begin : g_offer
+        assign offer_d[b][i] = done_d[i] && on_bank(entry_q[i].lock, LockIdW'(b));
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q   <= '0;
+        covered_q <= '0;
+        done_q    <= '0;
+        age_q     <= '0;
+        older_q   <= '0;
+        offer_q   <= '0;
+        accept_q  <= 1'b0;
+        drain_q   <= 1'b0;
+      end else begin
+        valid_q   <= valid_d;
+        covered_q <= covered_d;
+        done_q    <= done_d;
+        age_q     <= age_d;
+        older_q   <= older_d;
+        offer_q   <= offer_d;
+        accept_q  <= rel_accept_i[r];
+        drain_q   <= drain_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (write[i]) begin
+          entry_q[i] <= push_entry;
+        end
+      end
+    end
+
+    assign drain_req_o[r] = drain_q;
+
+    // ------------------------------------------------------------------------
+    // Room
+    // ------------------------------------------------------------------------
+    logic [CountW-1:0] used;
+
+    always_comb begin
+      used = CountW'(accept_q);
+      for (int unsigned i = 0; i < Depth; i++) begin
+        used = used + CountW'(valid_q[i]);
+      end
+    end
+
+    assign rel_room_o[r] = used < CountW'(Depth);
+
+    // ------------------------------------------------------------------------
+    // Oldest completion per bank
+    // ------------------------------------------------------------------------
+    // Every rise covers all entries present, so insertion order is also
+    // completion order, and the oldest entry of a bank carries the oldest
+    // timestamp.
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      logic [Depth-1:0] match;
+      logic [Depth-1:0] pick;
+
+      assign match = offer_q[b];
+
+      for (genvar i = 0; i < Depth; i++) begin : g_pick
+        assign pick[i] = match[i] && !(|(match & older_q[i]));
+      end
+
+      sau_rel_cand_t cand;
+
+      always_comb begin
+        cand       = '0;
+        cand.valid = |match;
+        for (int unsigned i = 0; i < Depth; i++) begin
+          if (pick[i]) begin
+            cand.age    = cand.age | age_q[i];
+            cand.slot   = cand.slot | SlotW'(i);
+            cand.lock   = cand.lock | entry_q[i].lock;
+            cand.ticket = cand.ticket | entry_q[i].ticket;
+          end
+        end
+      end
+
+      assign rel_cand_o[b][r] = cand;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Each bit flags one requester.
+  logic [  NumReq-1:0] bad_push;
+  logic [  NumReq-1:0] bad_push_full;
+  logic [  NumReq-1:0] bad_push_unasked;
+  logic [  NumReq-1:0] bad_room;
+  logic [  NumReq-1:0] bad_pop;
+  logic [  NumReq-1:0] bad_flags;
+  logic [  NumReq-1:0] bad_order;
+  logic [  NumReq-1:0] bad_age_order;
+  logic [  NumReq-1:0] bad_cover_order;
+  logic [  NumReq-1:0] bad_drain_high;
+  logic [  NumReq-1:0] bad_drain_low;
+  logic [  NumReq-1:0] bad_offer;
+  logic [  NumReq-1:0] ack_all;
+  logic [  NumReq-1:0] ack_last_q;
+  logic [  NumReq-1:0] drain_all;
+  logic [NumBanks-1:0] bad_push_bank;
+
+  for (genvar r = 0; r < NumReq; r++) begin : g_req_check
+    assign bad_push[r] = !$onehot0(g_req[r].push_hit);
+    assign bad_push_full[r] = g_req[r].push_valid && (&g_req[r].valid_q);
+    assign bad_push_unasked[r] = g_req[r].push_valid && !g_req[r].accept_q;
+    assign bad_room[r] = (rel_accept_i[r] && !rel_room_o[r]) || (g_req[r].used > CountW'(Depth));
+    assign bad_pop[r] = |(g_req[r].pop_hit & ~(g_req[r].valid_q & g_req[r].done_q));
+    assign bad_flags[r]        = |(g_req[r].covered_q & ~g_req[r].valid_q)
+                              || |(g_req[r].done_q & ~g_req[r].covered_q);
+    assign bad_drain_high[r]   = g_req[r].drain_q
+                              && (!quiet_done || !(|(g_req[r].covered_q & ~g_req[r].done_q)));
+    assign bad_drain_low[r] = !g_req[r].drain_q && |(g_req[r].covered_q & ~g_req[r].done_q);
+    // Offer flops agree with the entry state
+    always_comb begin
+      bad_offer[r] = 1'b0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        for (int unsigned i = 0; i < Depth; i++) begin
+          if (g_req[r].offer_q[b][i] != (g_req[r].valid_q[i] && g_req[r].done_q[i] && on_bank(
+                  g_req[r].entry_q[i].lock, LockIdW'(b)
+              ))) begin
+            bad_offer[r] = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign ack_all[r]   = g_req[r].ack_taken;
+    assign drain_all[r] = g_req[r].drain_q;
+
+    // Pairwise order of the live entries
+    always_comb begin
+      bad_order[r]       = 1'b0;
+      bad_age_order[r]   = 1'b0;
+      bad_cover_order[r] = 1'b0;
+      for (int unsigned i = 0; i < Depth; i++) begin
+        for (int unsigned j = 0; j < Depth; j++) begin
+          if (i != j && g_req[r].valid_q[i] && g_req[r].valid_q[j]) begin
+            if (g_req[r].older_q[i][j] == g_req[r].older_q[j][i]) begin
+              bad_order[r] = 1'b1;
+            end
+            if (g_req[r].older_q[i][j] && g_req[r].covered_q[i] && !g_req[r].covered_q[j]) begin
+              bad_cover_order[r] = 1'b1;
+            end
+            if (g_req[r].older_q[i][j] && g_req[r].done_q[i] && g_req[r].done_q[j]
+                && (g_req[r].age_q[j] < g_req[r].age_q[i])) begin
+              bad_age_order[r] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Pushes and room
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_push == '0)
+  else $error("two pushes for one requester: %h", bad_push);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_push_full == '0)
+  else $error("push into a full release queue: %h", bad_push_full);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_push_unasked == '0)
+  else $error("push without an accepted release: %h", bad_push_unasked);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_room == '0)
+  else $error("release accepted without room: %h", bad_room);
+
+  // Pops
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_pop == '0)
+  else $error("pop of a slot without a completion: %h", bad_pop);
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_offer_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rel_pop_i[b].valid |-> (int'(rel_pop_i[b].req_id) < NumReq))
+    else $error("bank %0d: pop of an unknown requester", b);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rel_pop_i[b].valid && (int'(rel_pop_i[b].req_id) < NumReq)
+                     |-> rel_cand_o[b][rel_pop_i[b].req_id].valid
+                      && (rel_cand_o[b][rel_pop_i[b].req_id].slot == rel_pop_i[b].slot))
+    else $error("bank %0d: pop of a slot that the bank was not offered", b);
+
+    assign bad_push_bank[b] = rel_push_i[b].valid && !on_bank(rel_push_i[b].lock, LockIdW'(b));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_push_bank == '0)
+  else $error("push of a lock of another bank: %h", bad_push_bank);
+
+  // Entry flags and order
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_offer == '0)
+  else $error("completion offer flops disagree with the entries: %h", bad_offer);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_flags == '0)
+  else $error("entry flags out of order: %h", bad_flags);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_order == '0)
+  else $error("live entries without insertion order: %h", bad_order);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_cover_order == '0)
+  else $error("entry covered before an older one: %h", bad_cover_order);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_age_order == '0)
+  else $error("entry completed before an older one: %h", bad_age_order);
+
+  // Drain handshake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_last_q <= '0;
+    end else begin
+      ack_last_q <= ack_all;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_all & ack_last_q) == '0)
+  else $error("drain request high in the cycle after an acknowledgment: %h", drain_all);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_drain_high == '0)
+  else $error("drain request high with nothing to complete or while quiet: %h", bad_drain_high);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_drain_low == '0)
+  else $error("covered entry left without a drain request: %h", bad_drain_low);
+`endif
+
+endmodule
