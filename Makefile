@@ -10,7 +10,7 @@ BUILD        ?= build
 VERILATOR    ?= verilator
 SLANG        ?= slang
 SIM_FILES    := rtl/asap7/fakeregfile_128x64.sv
-UNITS        := mem_lane lock_bank drain ingress doorbell fairness
+UNITS        := mem_lane lock_bank drain ingress doorbell fairness resp
 
 .PHONY: all ci lint elab test test-unit test-unit-vl model clean
 
@@ -46,26 +46,32 @@ elab:
 # ============================================================================
 test: test-unit test-unit-vl test-top test-top-vl
 
-test-unit:
-	@mkdir -p $(BUILD)/unit
-	@for unit in $(UNITS); do \
-	  echo "== unit $$unit"; \
-	  $(call SIM_CMD,dv/unit/$$unit/files.f,tb_$$unit,1,) > $(BUILD)/unit/$$unit.log 2>&1; \
-	  status=$$?; tail -n 1 $(BUILD)/unit/$$unit.log; \
-	  grep -Eq '^[0-9]+ passed, 0 failed' $(BUILD)/unit/$$unit.log && [ $$status -eq 0 ] || exit 1; \
-	done
+test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNITS)))
+test-unit-vl: $(addprefix $(BUILD)/unit-vl/,$(addsuffix .pass,$(UNITS)))
 
-test-unit-vl:
-	@mkdir -p $(BUILD)/unit-vl
-	@for unit in $(UNITS); do \
-	  echo "== unit $$unit (Verilator)"; \
-	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	    --top-module tb_$$unit -f dv/unit/$$unit/files.f \
-	    -Mdir $(BUILD)/unit-vl/$$unit -o vtb > $(BUILD)/unit-vl/$$unit.build.log 2>&1 || exit 1; \
-	  $(BUILD)/unit-vl/$$unit/vtb +verilator+seed+1 > $(BUILD)/unit-vl/$$unit.log 2>&1; \
-	  status=$$?; tail -n 1 $(BUILD)/unit-vl/$$unit.log; \
-	  grep -Eq '^[0-9]+ passed, 0 failed' $(BUILD)/unit-vl/$$unit.log && [ $$status -eq 0 ] || exit 1; \
-	done
+# A run passes only with exit status zero and a closing line with no failure
+RESULT_OK = grep -Eq '^[0-9]+ passed, 0 failed' $(1) && ! grep -Eq '^[0-9]+ passed, [1-9]' $(1)
+
+$(BUILD)/unit/%.pass: FORCE
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	@$(call SIM_CMD,dv/unit/$*/files.f,tb_$*,1,) > $(BUILD)/unit/$*.log 2>&1; \
+	status=$$?; echo "unit $*: $$(grep -E "^[0-9]+ passed, [0-9]+ failed" $(BUILD)/unit/$*.log | tail -n 1)"; \
+	[ $$status -eq 0 ] && $(call RESULT_OK,$(BUILD)/unit/$*.log) && touch $@
+
+# Lint waivers of a unit bench, where it has them, go ahead of its files
+$(BUILD)/unit-vl/%.pass: FORCE
+	@mkdir -p $(BUILD)/unit-vl/$*
+	@rm -f $@
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  -j 2 --top-module tb_$* $(wildcard dv/unit/$*/lint.vlt) -f dv/unit/$*/files.f \
+	  -Mdir $(BUILD)/unit-vl/$* -o vtb > $(BUILD)/unit-vl/$*.build.log 2>&1 \
+	  || { echo "unit $* (Verilator): build failed"; exit 1; }
+	@$(BUILD)/unit-vl/$*/vtb +verilator+seed+1 +seed=1 > $(BUILD)/unit-vl/$*.log 2>&1; \
+	status=$$?; echo "unit $* (Verilator): $$(grep -E "^[0-9]+ passed, [0-9]+ failed" $(BUILD)/unit-vl/$*.log | tail -n 1)"; \
+	[ $$status -eq 0 ] && $(call RESULT_OK,$(BUILD)/unit-vl/$*.log) && touch $@
+
+FORCE:
 
 -include dv/dv.mk
 

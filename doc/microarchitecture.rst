@@ -26,6 +26,7 @@ Module             Contents
 ``sau_timebase``   64-bit time base with frame reload
 ``sau_doorbell``   doorbell state, compares, claim, interrupt lines
 ``sau_regs``       APB slave and register map, supervisor commands
+``sau_fairness``   wait and hold timing, event records, event FIFO and counters
 =================  =====================================================================
 
 ``sau_core`` registers the requester resets into ``in_reset`` (reset value
@@ -131,7 +132,11 @@ Port                Dir    Type                        Meaning
 ``lookup_o``        out    ``sau_lookup_t``            loop step lookup
 ``lookup_i``        in     ``sau_lookup_hit_t``        its answer, same cycle
 ``consume_o``       out    1                           free the entry or record that was hit
+``lock_table_o``    out    ``sau_lock_entry_t [64]``   registered lock table, for the fairness monitor
 ==================  =====  ==========================  ==============================================
+
+A force-advance that acts leaves its lock RELEASING with no owner until the
+final loop step, so the old holder's hold ends in its execute cycle.
 
 3.4 sau_waiter
 --------------
@@ -182,6 +187,7 @@ Port                Dir    Type                        Meaning
 ``lock_rsp_i``      in     ``sau_result_t [NB]``       lock-bank results, ``a + 2``
 ``db_rsp_i``        in     ``sau_result_t``            doorbell result, ``a + 2``
 ``lane_res_i``      in     ``sau_result_t [NL]``       memory results, ``a + 3``
+``wait_set_i``      in     ``sau_wait_set_t [NB]``     takes that wait, ``a + 1``, naming their lock
 ``grant_i``         in     ``sau_grant_t [NB]``        grants, for the take-response upgrade
 ``bcast_i``         in     ``sau_bcast_t [NB]``        broadcasts from the banks
 ``rsp_valid_o``     out    ``[N]``                     port response valid, ``a + 4``
@@ -204,4 +210,17 @@ frame number of the pulse cycle). ``sau_doorbell`` takes ``db_op_i``
 
 ``sau_regs`` is the APB slave. It drives ``cmd_o`` (``sau_cmd_t``) with
 ``cmd_age_o`` until ``cmd_accept_i``, takes ``cmd_rsp_i[NB]``, ``time_i``
-and the fairness event interface, and drives ``sup_irq_o``.
+and the fairness event interface, and drives ``sup_irq_o``. The address is
+decoded in the setup phase and the register read in the access phase.
+
+3.9 sau_fairness
+----------------
+
+``sau_fairness`` takes ``stamp``, the waiter table, the lock tables of all
+banks in lock order and the class map and limits from ``sau_regs``. In cycle
+``c − 1`` it compares each wait and hold against its limit for cycle ``c``
+and registers the result. In ``c`` the result is qualified with the entry
+still being WAITING or HELD and not yet flagged, which sets ``starve_o`` for
+``c + 1`` and captures the event record. Records move into the event FIFO
+one per cycle by a two-level priority pick. The FIFO head, the counters and
+the event-logged pulse go to ``sau_regs``.
