@@ -43,7 +43,7 @@ def candidates(path):
     in_assert = False
     for number, text in enumerate(path.read_text().splitlines(), 1):
         stripped = text.strip()
-        if "Assertions" in stripped:
+        if stripped == "// Assertions":
             in_assert = True
         if in_assert or not stripped or SKIP.match(stripped):
             continue
