@@ -1,0 +1,77 @@
+# ==============================================================================
+# model.mk : Murphi model checks of the lock protocol
+# ==============================================================================
+#
+# Included from the top Makefile, with paths from the repository root. Not run
+# in CI. Each check generates the verifier with rumur, builds it and runs it,
+# and fails on any reported error or when it does not finish in time.
+
+MURPHI_DIR     := dv/murphi
+MURPHI_BUILD   := build/murphi
+RUMUR          ?= rumur
+MURPHI_CC      ?= cc
+MURPHI_CFLAGS  := -O2 -mcx16
+MURPHI_LIBS    := -lpthread
+MURPHI_TIMEOUT := 300
+
+# ------------------------------------------------------------------------------
+# Checks: model file and constant overrides
+# ------------------------------------------------------------------------------
+
+MURPHI_CHECKS := protocol_one_lock protocol_two_locks pipe_one_bank pipe_two_banks
+
+protocol_one_lock_MODEL  := lock_protocol
+protocol_one_lock_SET    :=
+protocol_two_locks_MODEL := lock_protocol
+protocol_two_locks_SET   := LOCK_COUNT=2 WITH_SUPERVISOR=false WITH_BLOCK_RESET=false
+pipe_one_bank_MODEL      := lock_bank_pipe
+pipe_one_bank_SET        :=
+pipe_two_banks_MODEL     := lock_bank_pipe
+pipe_two_banks_SET       := REQ_COUNT=2 BANK_COUNT=2 WITH_SUPERVISOR=false
+
+# ------------------------------------------------------------------------------
+# Rules
+# ------------------------------------------------------------------------------
+
+murphi_name  = $(word 1,$(subst =, ,$(1)))
+murphi_value = $(word 2,$(subst =, ,$(1)))
+
+# An override that matches no constant fails, so a renamed constant cannot
+# silently fall back to the file's own value.
+define MURPHI_CHECK_RULES
+.PHONY: model-$(1)
+model-$(1): $(MURPHI_DIR)/$($(1)_MODEL).m
+	@command -v $(RUMUR) > /dev/null || \
+	  { echo "rumur not found (Debian package rumur, see make model-deps)"; exit 1; }
+	@mkdir -p $(MURPHI_BUILD)
+	sed -e '' $(foreach s,$($(1)_SET),-e 's/^\(  $(call murphi_name,$(s)) *: *\)[^;]*;/\1$(call murphi_value,$(s));/') \
+	  $$< > $(MURPHI_BUILD)/$(1).m
+	@for s in $($(1)_SET); do \
+	  grep -Eq "^  $$$${s%%=*} *: *$$$${s#*=};" $(MURPHI_BUILD)/$(1).m || \
+	    { echo "$(1): no constant for $$$$s"; exit 1; }; \
+	done
+	$(RUMUR) --output $(MURPHI_BUILD)/$(1).c $(MURPHI_BUILD)/$(1).m
+	$(MURPHI_CC) $(MURPHI_CFLAGS) -o $(MURPHI_BUILD)/$(1) $(MURPHI_BUILD)/$(1).c $(MURPHI_LIBS)
+	@echo "$(1): checking"
+	@start=$$$$(date +%s); \
+	timeout $(MURPHI_TIMEOUT) $(MURPHI_BUILD)/$(1) > $(MURPHI_BUILD)/$(1).log 2>&1; \
+	status=$$$$?; \
+	end=$$$$(date +%s); \
+	grep -E "states, .* rules fired" $(MURPHI_BUILD)/$(1).log | sed 's/^[[:space:]]*/$(1): /'; \
+	echo "$(1): $$$$((end - start)) s wall clock"; \
+	if [ $$$$status -eq 124 ]; then \
+	  echo "$(1): did not finish in $(MURPHI_TIMEOUT) s"; exit 1; \
+	fi; \
+	if [ $$$$status -ne 0 ] || ! grep -q "No error found" $(MURPHI_BUILD)/$(1).log; then \
+	  echo "$(1): FAILED, see $(MURPHI_BUILD)/$(1).log"; exit 1; \
+	fi
+endef
+
+$(foreach c,$(MURPHI_CHECKS),$(eval $(call MURPHI_CHECK_RULES,$(c))))
+
+.PHONY: model model-deps
+model: $(MURPHI_CHECKS:%=model-%)
+
+model-deps:
+	apt-get update
+	apt-get install -y rumur
