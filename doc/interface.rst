@@ -396,9 +396,9 @@ lock ``l`` accepted in cycle ``a`` is checked in cycle ``a + 1``:
 
 * A release completion of requester ``r`` with ticket ``t`` acts only if
   ``l`` is RELEASING, its owner is ``r`` and ``serving`` equals ``t``.
-  Otherwise it retires with no effect. This stops a stale release, left
-  over from before a force-advance, from completing a later release of the
-  same lock.
+  Otherwise it retires with no effect. A force-advance removes the release
+  it overtakes (section 10.3), so this check is a second guard against a
+  stale release completing a later release of the same lock.
 * A force-advance acts as section 10.3 states.
 
 An advance that acts sets ``serving`` to ``serving + 1`` and runs the skip
@@ -704,8 +704,15 @@ While a command is offered, ``pready_o`` stays low.
 * Force-advance is refused with ``ST_STALE`` unless the lock is HELD or
   RELEASING and its ``serving`` equals the expected value. Otherwise it
   clears the owner and advances the lock as in section 5.5, with no drain.
-  A release of the old holder still in a release queue later retires with
-  no effect, and a release by the old holder is refused.
+  For a RELEASING lock it also removes the old holder's release of that lock
+  from its release queue at the end of the execute cycle, whether or not a
+  drain request already covers it. A release by the old holder is refused.
+
+A force-advance gives no ordering for the old holder's writes, which may
+become visible after the next holder's. The expected serving value names a
+hold only up to the 8-bit wrap, so the supervisor must issue the
+force-advance before the lock has been handed over 256 more times since its
+inspect.
 
 11 Fairness monitor
 ===================
