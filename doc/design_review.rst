@@ -8,8 +8,10 @@ Siwa-SAU Design Review
 The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan and the requirements added the
-cases marked R2. Every finding below was fixed in the specification before
-the RTL of its unit was written.
+cases marked R2. The Murphi models of the lock protocol and the lock-bank
+pipeline (``make model``), run alongside the lock-bank RTL, added the cases
+marked P. Every finding below was settled in the specification, and the
+RTL follows it.
 
 The table gives each failing case, its severity, the fix and the test or
 run that covers it. A test named here is a top-level test of the testbench
@@ -161,3 +163,51 @@ run that covers it. A test named here is a top-level test of the testbench
        (waits) and per lock (holds); a flag that finds its record still
        queued is counted, not logged.
      - not built yet (fairness monitor)
+   * - P-1
+     - A force-advance of a RELEASING lock hands it to the next waiter before
+       the old holder's writes are drained.
+     - minor
+     - Kept: a force-advance is a recovery action and gives no ordering for
+       the old holder's writes, as the specification now states.
+     - lock protocol model (visibility checked on every ordinary hand-off)
+   * - P-2
+     - After a force-advance and 256 further hand-offs during one drain, the
+       old release's ticket matches again and the completion check passes.
+     - serious
+     - A force-advance of a RELEASING lock removes the overtaken release from
+       the release queue; the ticket check stays as a second guard.
+     - ``stale_release``; lock-bank and drain unit tests; lock protocol model
+   * - P-3
+     - A force-advance issued 256 hand-offs after its inspect matches a later
+       hold with the same serving value and revokes it.
+     - minor
+     - Not fixed in hardware: the specification requires the supervisor to
+       act within 256 hand-offs of its inspect.
+     - lock protocol model (supervisor bounded as specified)
+   * - P-4
+     - A block-reset hold of drain requests shorter than the L2's late
+       acknowledgment bound lets a stale acknowledgment complete a new
+       release.
+     - serious
+     - The hold equals ``drain_quiet_cycles`` and the L2 bound is one less.
+     - ``stale_ack``; lock protocol model
+   * - P-5
+     - A take whose execute cycle is the first cycle of its requester's reset
+       writes a wait entry that the reset's cancel did not see.
+     - serious
+     - A request is killed if its requester is in reset in its execute
+       cycle or before.
+     - ``req_reset``; lock-bank unit test; lock-bank pipeline model
+   * - P-6
+     - A skip-loop lookup and a requester reset cancel write one wait entry
+       in the same cycle, leaving a passed ticket in the canceled record.
+     - serious
+     - The lookup wins and the ticket is skipped; the reset leaves the record
+       alone.
+     - lock-bank unit test; lock-bank pipeline model
+   * - P-7
+     - A release accepted in the cycle the previous one executes finds the
+       queue apparently empty and overflows it.
+     - serious
+     - Room counts the releases accepted in the previous cycle.
+     - drain and ingress unit tests; lock-bank pipeline model
