@@ -4,6 +4,7 @@
 # ============================================================================
 
 TOP_TESTS    := dv/tests/tests.list
+TOP_KNOWN    := dv/tests/known_failing.list
 TOP_FILES    := dv/tb/files.f
 TOP_SIM_DIR  := $(BUILD)/tb
 TOP_VL_DIR   := $(BUILD)/vl
@@ -14,22 +15,36 @@ VERILATOR    ?= verilator
 
 # Every run must exit cleanly, print its own result line and report no error.
 # Assertions in the design count too, because Verilator keeps running after
-# them once the error limit is raised.
+# them once the error limit is raised. A run of the known-failing list that
+# fails is reported and expected; one that passes is reported as a notice.
 define TOP_RUN_ALL
 	@mkdir -p $(2)
-	@passed=0; failed=0; \
-	while read -r name seed args; do \
-	  case "$$name" in ''|'#'*) continue ;; esac; \
+	@passed=0; failed=0; known=0; mended=0; \
+	run_one() { \
 	  log=$(2)/$$name.$$seed.log; \
 	  timeout $(TOP_TIMEOUT) $(1) < /dev/null > $$log 2>&1; \
 	  status=$$?; \
-	  if [ $$status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$$' $$log && \
-	     ! grep -Eq '%Error|^ERROR' $$log; then \
+	  [ $$status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$$' $$log && \
+	    ! grep -Eq '%Error|^ERROR' $$log; \
+	}; \
+	while read -r name seed args; do \
+	  case "$$name" in ''|'#'*) continue ;; esac; \
+	  if run_one; then \
 	    passed=$$((passed + 1)); echo "pass $$name $$seed"; \
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL $$name $$seed (exit $$status, $$log)"; \
 	  fi; \
 	done < $(TOP_TESTS); \
+	while read -r name seed reason; do \
+	  case "$$name" in ''|'#'*) continue ;; esac; \
+	  args=; \
+	  if run_one; then \
+	    mended=$$((mended + 1)); echo "notice: known failure $$name $$seed now passes"; \
+	  else \
+	    known=$$((known + 1)); echo "known $$name $$seed: $$reason ($$log)"; \
+	  fi; \
+	done < $(TOP_KNOWN); \
+	echo "$$known known failures seen, $$mended known failures passing"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 endef

@@ -30,6 +30,10 @@ class sau_l2_responder;
   logic [NumReq-1:0] drive_ack;
   longint unsigned   late_acks;
 
+  // Directed acknowledgments, for tests that place completions exactly
+  bit                manual [NumReq];
+  longint            manual_ack [NumReq][$];
+
   function new(sau_shared shared);
     this.shared = shared;
     foreach (state[r]) state[r] = L2_IDLE;
@@ -45,6 +49,19 @@ class sau_l2_responder;
         taken.cycle     = cycle;
         taken.requester = r;
         shared.acks.push_back(taken);
+      end
+
+      if (manual[r]) begin
+        state[r]     = L2_IDLE;
+        drive_ack[r] = 1'b0;
+        for (int i = 0; i < manual_ack[r].size(); i++) begin
+          if (manual_ack[r][i] == cycle + 1) begin
+            drive_ack[r] = 1'b1;
+            manual_ack[r].delete(i);
+            break;
+          end
+        end
+        continue;
       end
 
       case (state[r])
@@ -82,6 +99,20 @@ class sau_l2_responder;
   function bit idle();
     foreach (state[r]) if (state[r] != L2_IDLE) return 0;
     return 1;
+  endfunction
+
+  // The earliest cycle that a test can still place is two after the present
+  // one, because the drive values of the next cycle are already planned.
+  function void ack_at(int unsigned requester, longint cycle);
+    manual[requester] = 1;
+    manual_ack[requester].push_back(cycle);
+  endfunction
+
+  function void release_manual();
+    foreach (manual[r]) begin
+      manual[r] = 0;
+      manual_ack[r].delete();
+    end
   endfunction
 
 endclass

@@ -889,10 +889,8 @@ package sau_ref_model_pkg;
         cmd_status  = ST_OK;
         cmd_refused = 1'b0;
       end else begin
-        cmd_status    = ST_STALE;
-        cmd_refused   = 1'b1;
-        irq_status[1] = 1'b1;
-        irq_set_now[1] = 1'b1;
+        cmd_status  = ST_STALE;
+        cmd_refused = 1'b1;
       end
     endfunction
 
@@ -1366,8 +1364,11 @@ package sau_ref_model_pkg;
       logic [31:0] wdata;
 
       // Command handshake
+      // spec: IRQ_STATUS[1] is set at the end of the pready cycle of a refused
+      // command, so it reads as set and raises sup_irq_o one cycle later.
       if (cmd_state == CMD_ACCEPTED && cmd_done == now) begin
         cmd_state = CMD_IDLE;
+        if (cmd_refused) irq_status[1] = 1'b1;
         return;
       end
       if (cmd_state != CMD_IDLE) return;

@@ -431,10 +431,18 @@ module tb_model_selftest;
     check(c == 4 && !error, "inspect completes three cycles after its first access cycle");
     value = apb_read(12'h018, error);
     check(value == 32'h0102_0301, $sformatf("INSPECT0 of lock 12 is 0x%08h", value));
+    set_reg(RegCtrl, 32'd2);
     c = apb_write(12'h010, 32'h0001_050c, error);
     check(error, "stale force-advance answers with an error");
+    t = access_cycle;
+    run_to(t + 2);
+    check(!trace[t].sup_irq && trace[t + 1].sup_irq,
+          "refused command raises the supervisor interrupt one cycle after pready");
     value = apb_read(12'h014, error);
     check(value == 32'(ST_STALE), "CMD_STATUS holds ST_STALE");
+    check((get_reg(RegIrqStatus) & 32'd2) == 32'd2, "IRQ_STATUS[1] set by the refused command");
+    set_reg(RegIrqStatus, 32'd2);
+    set_reg(RegCtrl, 32'd0);
 
     // Waiter reset: its ticket is skipped
     rsp = call(0, make_req(OP_TAKE, 16'd44), "take");
