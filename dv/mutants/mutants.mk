@@ -15,10 +15,11 @@ MUTANT_DIR   := $(BUILD)/mutants
 
 mutants: $(addprefix $(MUTANT_DIR)/,$(addsuffix .result,$(MUTANT_IDS)))
 	@killed=$$(grep -l '^killed' $^ /dev/null | wc -l); \
+	equivalent=$$(grep -l '^equivalent' $^ /dev/null | wc -l); \
 	total=$(words $(MUTANT_IDS)); \
-	echo "mutants: $$killed of $$total killed"; \
-	echo "$$killed passed, $$((total - killed)) failed"; \
-	[ $$killed -eq $$total ]
+	echo "mutants: $$killed of $$total killed, $$equivalent proved equivalent"; \
+	echo "$$((killed + equivalent)) passed, $$((total - killed - equivalent)) failed"; \
+	[ $$((killed + equivalent)) -eq $$total ]
 
 # A mutant is killed when its test fails at run time. A build error or a
 # missing result line is no kill.
@@ -37,6 +38,9 @@ $(MUTANT_DIR)/%.result: $(MUTANT_TABLE)
 	  echo "killed $* by $$test" > $@; \
 	elif [ $$status -ne 0 ]; then \
 	  echo "error $* ($$test did not run)" > $@; \
+	elif [ -f dv/mutants/equiv/$*.ys ] && \
+	     yosys -q -s dv/mutants/equiv/$*.ys > $(MUTANT_DIR)/$*/equiv.log 2>&1; then \
+	  echo "equivalent $* (proved by dv/mutants/equiv/$*.ys)" > $@; \
 	else \
 	  echo "survived $* ($$test passed)" > $@; \
 	fi; \
