@@ -105,8 +105,12 @@ Port                Dir    Type                    Meaning
 ==================  =====  ======================  ==================================================
 
 Stages: ``a + 1`` presents the read address, ``a + 2`` selects the operand
-with forwarding from the execute stage and the write-back register,
-``a + 3`` executes and writes.
+with forwarding, ``a + 3`` executes into the write-back register, and the
+RAM is written from that register in ``a + 4``. Forwarding draws on the
+execute stage, the write-back register and the register of the word written
+in the previous cycle, so every operation sees the result of every operation
+accepted before it. Writing from a register keeps the ALU off the write-data
+pins of the four macros of a lane.
 
 3.3 sau_lock_bank
 -----------------

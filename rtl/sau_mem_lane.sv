@@ -21,10 +21,11 @@ module sau_mem_lane
   // ==========================================================================
   // Sizes and types
   // ==========================================================================
-  localparam int unsigned Rows     = Cfg.words_per_bank / Cfg.lanes_per_bank;
-  localparam int unsigned RowAddrW = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam int unsigned HalfW    = DataW / 2;
-  localparam int unsigned IdSpace  = 2 ** ReqIdW;
+  localparam int unsigned Rows         = Cfg.words_per_bank / Cfg.lanes_per_bank;
+  localparam int unsigned RowAddrW     = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned HalfW        = DataW / 2;
+  localparam int unsigned IdSpace      = 2 ** ReqIdW;
+  localparam int unsigned PrefixLevels = $clog2(DataW);
 
   typedef enum logic [2:0] {
     FN_ADD,
@@ -76,8 +77,9 @@ module sau_mem_lane
   logic      [   DataW-1:0] s2_compare_q;
   logic                     s2_match_exec_q;
   logic                     s2_match_wb_q;
+  logic                     s2_match_written_q;
 
-  // Stage 3, execute and write
+  // Stage 3, execute
   logic                     s3_valid_q;
   logic      [  ReqIdW-1:0] s3_req_id_q;
   logic      [RowAddrW-1:0] s3_row_q;
@@ -85,12 +87,17 @@ module sau_mem_lane
   logic      [   DataW-1:0] s3_operand_q;
   logic      [   DataW-1:0] s3_compare_q;
   logic      [   DataW-1:0] s3_old_q;
-  logic      [   DataW-1:0] res_data_q;
 
-  // Write-back register, holding the word written in the previous cycle
+  // Write-back register, holding the word executed in the previous cycle,
+  // which is written into the RAM in this cycle
   logic                     wb_valid_q;
   logic      [RowAddrW-1:0] wb_row_q;
   logic      [   DataW-1:0] wb_word_q;
+
+  // Word written into the RAM at the previous edge
+  logic                     written_valid_q;
+  logic      [RowAddrW-1:0] written_row_q;
+  logic      [   DataW-1:0] written_word_q;
 
   logic                     s1_live;
   logic                     s2_live;
@@ -108,6 +115,7 @@ module sau_mem_lane
   logic      [DataW-1:0] s1_compare;
   logic                  s1_match_exec;
   logic                  s1_match_wb;
+  logic                  s1_match_written;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,8 +189,9 @@ module sau_mem_lane
   // Forward match
   // Matched here from registered rows, so stage 2 only has to qualify the
   // execute match with the kill of that cycle.
-  assign s1_match_exec = s2_live && (s2_row_q == s1_row_q);
-  assign s1_match_wb   = s3_live && (s3_row_q == s1_row_q);
+  assign s1_match_exec    = s2_live && (s2_row_q == s1_row_q);
+  assign s1_match_wb      = s3_live && (s3_row_q == s1_row_q);
+  assign s1_match_written = wb_valid_q && (wb_row_q == s1_row_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,19 +203,24 @@ module sau_mem_lane
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_req_id_q     <= s1_req_id_q;
-      s2_row_q        <= s1_row_q;
-      s2_ctrl_q       <= s1_ctrl;
-      s2_operand_q    <= s1_operand;
-      s2_compare_q    <= s1_compare;
-      s2_match_exec_q <= s1_match_exec;
-      s2_match_wb_q   <= s1_match_wb;
+      s2_req_id_q        <= s1_req_id_q;
+      s2_row_q           <= s1_row_q;
+      s2_ctrl_q          <= s1_ctrl;
+      s2_operand_q       <= s1_operand;
+      s2_compare_q       <= s1_compare;
+      s2_match_exec_q    <= s1_match_exec;
+      s2_match_wb_q      <= s1_match_wb;
+      s2_match_written_q <= s1_match_written;
     end
   end
 
   // ==========================================================================
   // Memory
   // ==========================================================================
+  // The RAM is written from the write-back register in the cycle after the
+  // execute cycle, so the macro data pins load a register rather than the
+  // end of the ALU. The word counts as written in its execute cycle, and a
+  // third forward source covers the read that meets the late write.
   logic [DataW-1:0] ram_rd_data;
   logic [DataW-1:0] new_word;
 
@@ -218,9 +232,9 @@ module sau_mem_lane
     .rd_en_i  (s1_valid_q),
     .rd_addr_i(s1_row_q),
     .rd_data_o(ram_rd_data),
-    .wr_en_i  (s3_live),
-    .wr_addr_i(s3_row_q),
-    .wr_data_i(new_word)
+    .wr_en_i  (wb_valid_q),
+    .wr_addr_i(wb_row_q),
+    .wr_data_i(wb_word_q)
   );
 
   // ==========================================================================
@@ -228,34 +242,26 @@ module sau_mem_lane
   // ==========================================================================
   logic             sel_exec;
   logic             sel_wb;
+  logic             sel_written;
   logic             sel_ram;
   logic [DataW-1:0] s2_old;
-  logic [DataW-1:0] s2_res_data;
 
   // An operation killed in its execute cycle writes nothing, so it is never
   // forwarded and the older sources take over.
-  assign sel_exec = s2_match_exec_q && s3_live;
-  assign sel_wb   = s2_match_wb_q && !sel_exec;
-  assign sel_ram  = !sel_exec && !s2_match_wb_q;
+  assign sel_exec    = s2_match_exec_q && s3_live;
+  assign sel_wb      = s2_match_wb_q && !sel_exec;
+  assign sel_written = s2_match_written_q && !sel_exec && !s2_match_wb_q;
+  assign sel_ram     = !sel_exec && !s2_match_wb_q && !s2_match_written_q;
 
   always_comb begin
     if (sel_exec) begin
       s2_old = new_word;
     end else if (sel_wb) begin
       s2_old = wb_word_q;
+    end else if (sel_written) begin
+      s2_old = written_word_q;
     end else begin
       s2_old = ram_rd_data;
-    end
-  end
-
-  // Old value as returned
-  always_comb begin
-    if (s2_ctrl_q.size64) begin
-      s2_res_data = s2_old;
-    end else if (s2_ctrl_q.upper) begin
-      s2_res_data = {{HalfW{1'b0}}, s2_old[DataW-1:HalfW]};
-    end else begin
-      s2_res_data = {{HalfW{1'b0}}, s2_old[HalfW-1:0]};
     end
   end
 
@@ -275,15 +281,16 @@ module sau_mem_lane
       s3_operand_q <= s2_operand_q;
       s3_compare_q <= s2_compare_q;
       s3_old_q     <= s2_old;
-      res_data_q   <= s2_res_data;
     end
   end
 
   // ==========================================================================
-  // Stage 3 (a+3): execute and write
+  // Stage 3 (a+3): execute, load the write-back register
   // ==========================================================================
   logic             write_low;
   logic             write_high;
+  logic [DataW-1:0] generate_bits  [PrefixLevels+1];
+  logic [DataW-1:0] propagate_bits [PrefixLevels+1];
   logic [DataW-1:0] sum;
   logic             less_low_unsigned;
   logic             less_high_unsigned;
@@ -297,7 +304,32 @@ module sau_mem_lane
   assign write_low  = s3_ctrl_q.size64 || !s3_ctrl_q.upper;
   assign write_high = s3_ctrl_q.size64 || s3_ctrl_q.upper;
 
-  assign sum = s3_old_q + s3_operand_q;
+  // Parallel-prefix adder
+  // Written out as a Kogge-Stone network because synthesis maps a plain
+  // 64-bit add in this loop to a ripple chain, and the loop from s3_old_q
+  // back into s3_old_q has a single cycle. A 32-bit operation needs no cut
+  // between the halves: the upper one adds zero below, and the merge drops
+  // the upper half of the lower one.
+  always_comb begin
+    generate_bits[0]  = s3_old_q & s3_operand_q;
+    propagate_bits[0] = s3_old_q ^ s3_operand_q;
+
+    for (int unsigned level = 0; level < PrefixLevels; level++) begin
+      for (int unsigned index = 0; index < DataW; index++) begin
+        if (index >= (1 << level)) begin
+          generate_bits[level+1][index] = generate_bits[level][index] ||
+              (propagate_bits[level][index] && generate_bits[level][index-(1<<level)]);
+          propagate_bits[level+1][index] = propagate_bits[level][index] &&
+              propagate_bits[level][index-(1<<level)];
+        end else begin
+          generate_bits[level+1][index]  = generate_bits[level][index];
+          propagate_bits[level+1][index] = propagate_bits[level][index];
+        end
+      end
+    end
+
+    sum = propagate_bits[0] ^ {generate_bits[PrefixLevels][DataW-2:0], 1'b0};
+  end
 
   // Compare by halves
   // The 64-bit order is the upper half's order, signed or not, then the
@@ -364,17 +396,47 @@ module sau_mem_lane
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_valid_q <= 1'b0;
+    end else begin
+      written_valid_q <= wb_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wb_valid_q) begin
+      written_row_q  <= wb_row_q;
+      written_word_q <= wb_word_q;
+    end
+  end
+
   // ==========================================================================
   // Result
   // ==========================================================================
-  // The data is registered. Valid drops in the cycle the requester enters
+  logic [DataW-1:0] res_data;
+
+  // Old value as returned
+  // Aligned from s3_old_q, which already holds the old word, rather than
+  // kept in a register of its own loaded off the forwarding mux. Only the
+  // stage 3 registers feed it. Valid drops in the cycle the requester enters
   // reset, which is the same kill that suppresses the write.
+  always_comb begin
+    if (s3_ctrl_q.size64) begin
+      res_data = s3_old_q;
+    end else if (s3_ctrl_q.upper) begin
+      res_data = {{HalfW{1'b0}}, s3_old_q[DataW-1:HalfW]};
+    end else begin
+      res_data = {{HalfW{1'b0}}, s3_old_q[HalfW-1:0]};
+    end
+  end
+
   always_comb begin
     res_o            = '0;
     res_o.valid      = s3_live;
     res_o.req_id     = s3_req_id_q;
     res_o.rsp.status = ST_OK;
-    res_o.rsp.data   = res_data_q;
+    res_o.rsp.data   = res_data;
   end
 
   // ==========================================================================
@@ -417,7 +479,7 @@ module sau_mem_lane
   // Forwarding
   a_select_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q |-> $onehot({sel_exec, sel_wb, sel_ram}))
+    s2_valid_q |-> $onehot({sel_exec, sel_wb, sel_written, sel_ram}))
   else $error("operand selects not one-hot");
 
   a_select_exec_row :
@@ -430,17 +492,23 @@ module sau_mem_lane
     s2_valid_q && sel_wb |-> wb_valid_q && (wb_row_q == s2_row_q))
   else $error("write-back forward from another row or an empty register");
 
+  a_select_written_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && sel_written |-> written_valid_q && (written_row_q == s2_row_q))
+  else $error("written-word forward from another row or an empty register");
+
   // The RAM returns the old word when a row is read and written on one edge.
   // Its data must never be used while a newer word of the row is in flight.
   a_ram_not_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s2_valid_q && sel_ram |-> !(s3_live && (s3_row_q == s2_row_q)) &&
-                              !(wb_valid_q && (wb_row_q == s2_row_q)))
+                              !(wb_valid_q && (wb_row_q == s2_row_q)) &&
+                              !(written_valid_q && (written_row_q == s2_row_q)))
   else $error("stale RAM word selected for row %0d", s2_row_q);
 
   a_read_write_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_live && s3_live && (s1_row_q == s3_row_q) |=> !sel_ram)
+    s1_live && wb_valid_q && (s1_row_q == wb_row_q) |=> !sel_ram)
   else $error("read of a row under write not forwarded");
 
   // Result and write
@@ -454,11 +522,11 @@ module sau_mem_lane
   else $error("result fields unknown");
 
   a_ram_enables_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({s1_valid_q, s3_live}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({s1_valid_q, wb_valid_q}))
   else $error("RAM read or write enable unknown");
 
   a_write_row_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_live |-> !$isunknown(s3_row_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_q |-> !$isunknown(wb_row_q))
   else $error("write row unknown");
 `endif
 

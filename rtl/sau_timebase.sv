@@ -21,55 +21,70 @@ module sau_timebase
   // ==========================================================================
   // Counter
   // ==========================================================================
+  // The pulse is only registered, as reload_q, and the reload is applied at
+  // the output in the next cycle from frame_plus_q, which holds the frame of
+  // the previous cycle plus one. The late input then drives a single flop,
+  // every increment starts from registers, and time_o is a mux of registers.
+  logic              reload_q;
   logic [FrameW-1:0] frame_q;
+  logic [FrameW-1:0] frame_plus_q;
   logic [CycleW-1:0] cycle_q;
-  logic [FrameW-1:0] frame_d;
-  logic [CycleW-1:0] cycle_d;
+  logic [FrameW-1:0] time_frame;
+  logic [CycleW-1:0] time_cycle;
+  logic [FrameW-1:0] time_frame_plus;
   logic              cycle_wrap;
-
-  // The frame half counts on its own carry, so the cycle half never sees
-  // the 41-bit increment.
-  assign cycle_wrap = &cycle_q;
+  logic [FrameW-1:0] frame_d;
 
   always_comb begin
-    if (frame_pulse_i || cycle_wrap) begin
-      frame_d = frame_q + 1'b1;
+    if (reload_q) begin
+      time_frame = frame_plus_q;
+      time_cycle = '0;
     end else begin
-      frame_d = frame_q;
+      time_frame = frame_q;
+      time_cycle = cycle_q;
     end
+  end
 
-    if (frame_pulse_i) begin
-      cycle_d = '0;
+  assign time_o = {time_frame, time_cycle};
+
+  // Next count
+  // The frame half counts on its own carry, so the cycle half never sees
+  // the 41-bit increment.
+  assign time_frame_plus = time_frame + 1'b1;
+  assign cycle_wrap      = &time_cycle;
+
+  always_comb begin
+    if (cycle_wrap) begin
+      frame_d = time_frame_plus;
     end else begin
-      cycle_d = cycle_q + 1'b1;
+      frame_d = time_frame;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_q <= '0;
-      cycle_q <= '0;
+      reload_q     <= 1'b0;
+      frame_q      <= '0;
+      frame_plus_q <= FrameW'(1);
+      cycle_q      <= '0;
     end else begin
-      frame_q <= frame_d;
-      cycle_q <= cycle_d;
+      reload_q     <= frame_pulse_i;
+      frame_q      <= frame_d;
+      frame_plus_q <= time_frame_plus;
+      cycle_q      <= time_cycle + 1'b1;
     end
   end
-
-  assign time_o = {frame_q, cycle_q};
 
   // ==========================================================================
   // Reload marker
   // ==========================================================================
-  logic              reload_q;
   logic [FrameW-1:0] old_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reload_q    <= 1'b0;
       old_frame_q <= '0;
     end else begin
-      reload_q    <= frame_pulse_i;
-      old_frame_q <= frame_q;
+      old_frame_q <= time_frame;
     end
   end
 
@@ -100,11 +115,11 @@ module sau_timebase
   else $error("time base skipped without a reload");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      past_valid_q && reload_o |-> time_o == {$past(frame_q) + 1'b1, CycleW'(0)})
+      past_valid_q && reload_o |-> time_o == {$past(time_frame) + 1'b1, CycleW'(0)})
   else $error("frame reload loaded the wrong value");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      past_valid_q && reload_o |-> old_frame_o == $past(frame_q))
+      past_valid_q && reload_o |-> old_frame_o == $past(time_frame))
   else $error("old frame does not match the pulse cycle");
   // verilog_format: on
 `endif
