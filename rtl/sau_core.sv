@@ -23,6 +23,7 @@ module sau_core
   // Serving changes
   output sau_bcast_t [Cfg.num_lock_banks-1:0] bcast_o,
   output sau_grant_t [Cfg.num_lock_banks-1:0] grant_o,
+  input  logic       [Cfg.num_lock_banks-1:0] advance_hold_i,
 
   // Drain handshake
   output logic       [     Cfg.num_req-1:0]   drain_req_o,
@@ -142,24 +143,25 @@ module sau_core
     .Cfg  (Cfg),
     .req_t(req_t)
   ) u_ingress (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .req_valid_i (req_valid_i),
-    .req_ready_o (req_ready_o),
-    .req_i       (req_i),
-    .in_reset_i  (in_reset_q),
-    .lane_op_o   (lane_op),
-    .db_op_o     (db_op),
-    .lock_evt_o  (lock_evt),
-    .lock_busy_i (lock_busy),
-    .err_o       (err_res),
-    .rel_room_i  (rel_room),
-    .rel_accept_o(rel_accept),
-    .rel_cand_i  (rel_cand),
-    .rel_pop_o   (rel_pop),
-    .cmd_i       (cmd),
-    .cmd_age_i   (cmd_age),
-    .cmd_accept_o(cmd_accept)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .req_valid_i   (req_valid_i),
+    .req_ready_o   (req_ready_o),
+    .req_i         (req_i),
+    .in_reset_i    (in_reset_q),
+    .lane_op_o     (lane_op),
+    .db_op_o       (db_op),
+    .lock_evt_o    (lock_evt),
+    .lock_busy_i   (lock_busy),
+    .advance_hold_i(advance_hold_i),
+    .err_o         (err_res),
+    .rel_room_i    (rel_room),
+    .rel_accept_o  (rel_accept),
+    .rel_cand_i    (rel_cand),
+    .rel_pop_o     (rel_pop),
+    .cmd_i         (cmd),
+    .cmd_age_i     (cmd_age),
+    .cmd_accept_o  (cmd_accept)
   );
 
   // ==========================================================================

@@ -22,6 +22,7 @@ module sau_ingress
   output sau_db_op_t                               db_op_o,
   output sau_lock_evt_t [NumBanks-1:0]             lock_evt_o,
   input  logic          [NumBanks-1:0]             lock_busy_i,
+  input  logic          [NumBanks-1:0]             advance_hold_i,
   output sau_result_t   [  NumReq-1:0]             err_o,
   input  logic          [  NumReq-1:0]             rel_room_i,
   output logic          [  NumReq-1:0]             rel_accept_o,
@@ -132,15 +133,17 @@ module sau_ingress
       for (int unsigned r = 0; r < NumReq; r++) begin
         bank_head[b][r] = lock_head[r] && (head_bank[r] == BankIdW'(b))
             && (!is_release[r] || rel_room_i[r]);
-        bank_compl[b][r] = rel_cand_i[b][r].valid;
+        bank_compl[b][r] = rel_cand_i[b][r].valid && !advance_hold_i[b];
         compl_age[b][r] = clamp_age(rel_cand_i[b][r].age);
       end
     end
 
     cmd_bank = cmd_i.lock & LockIdW'(NumBanks - 1);
     cmd_age  = clamp_age(cmd_age_i);
+    // Inspects are never held, because they start no serving advance
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      bank_cmd[b] = cmd_i.valid && (cmd_bank == LockIdW'(b));
+      bank_cmd[b] = cmd_i.valid && (cmd_bank == LockIdW'(b))
+          && !(advance_hold_i[b] && (cmd_i.kind == EV_FORCE));
     end
   end
 

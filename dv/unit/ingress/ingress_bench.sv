@@ -69,24 +69,25 @@ module ingress_bench
   sau_ingress #(
     .Cfg(Cfg)
   ) u_dut (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .req_valid_i (req_valid),
-    .req_ready_o (req_ready),
-    .req_i       (req),
-    .in_reset_i  (in_reset),
-    .lane_op_o   (lane_op),
-    .db_op_o     (db_op),
-    .lock_evt_o  (lock_evt),
-    .lock_busy_i (lock_busy),
-    .err_o       (err),
-    .rel_room_i  (rel_room),
-    .rel_accept_o(rel_accept),
-    .rel_cand_i  (rel_cand),
-    .rel_pop_o   (rel_pop),
-    .cmd_i       (cmd),
-    .cmd_age_i   (cmd_age),
-    .cmd_accept_o(cmd_accept)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .req_valid_i   (req_valid),
+    .req_ready_o   (req_ready),
+    .req_i         (req),
+    .in_reset_i    (in_reset),
+    .lane_op_o     (lane_op),
+    .db_op_o       (db_op),
+    .lock_evt_o    (lock_evt),
+    .lock_busy_i   (lock_busy),
+    .advance_hold_i('0),
+    .err_o         (err),
+    .rel_room_i    (rel_room),
+    .rel_accept_o  (rel_accept),
+    .rel_cand_i    (rel_cand),
+    .rel_pop_o     (rel_pop),
+    .cmd_i         (cmd),
+    .cmd_age_i     (cmd_age),
+    .cmd_accept_o  (cmd_accept)
   );
 
   // ==========================================================================
