@@ -10,9 +10,9 @@ BUILD        ?= build
 VERILATOR    ?= verilator
 SLANG        ?= slang
 SIM_FILES    := rtl/asap7/fakeregfile_128x64.sv
-UNITS        := mem_lane lock_bank drain ingress doorbell fairness resp
+UNITS        := mem_lane lock_bank drain ingress doorbell fairness resp fabric_if
 
-.PHONY: all ci lint elab test test-unit test-unit-vl model clean
+.PHONY: all ci lint elab test test-unit test-unit-vl model clean FORCE
 
 all: lint test elab
 
@@ -28,18 +28,25 @@ ci:
 # ============================================================================
 # Lint
 # ============================================================================
-lint:
+BUILDS       := cluster fabric
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
 	@mkdir -p $(BUILD)
-	$(VERILATOR) --lint-only -Wall -Wno-fatal --top-module sau_cluster \
-	  rtl/sau_lint.vlt -f rtl/sau_cluster.f $(SIM_FILES) 2>&1 | tee $(BUILD)/lint_verilator.log
-	@! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint_verilator.log
-	$(SLANG) --top sau_cluster -f rtl/sau_cluster.f $(SIM_FILES)
+	$(VERILATOR) --lint-only -Wall -Wno-fatal --top-module sau_$* \
+	  rtl/sau_lint.vlt -f rtl/sau_$*.f $(SIM_FILES) > $(BUILD)/lint_$*.log 2>&1; \
+	  status=$$?; cat $(BUILD)/lint_$*.log; [ $$status -eq 0 ]
+	@! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint_$*.log
+	$(SLANG) --top sau_$* -f rtl/sau_$*.f $(SIM_FILES)
 
 # ============================================================================
 # Elaboration check
 # ============================================================================
-elab:
-	$(call ELAB_CMD,sau_cluster,rtl/sau_cluster.f,$(SIM_FILES))
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call ELAB_CMD,sau_$*,rtl/sau_$*.f,$(SIM_FILES))
 
 # ============================================================================
 # Tests
