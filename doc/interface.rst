@@ -541,9 +541,11 @@ everything that sections 3 to 7 say of requester ``s`` holds for source
 ``s``.
 
 ``fab_req_ready_o`` is high in cycle ``c`` when the shared table of
-``fabric_table_depth`` entries has a free entry at the start of ``c``. A
+``fabric_table_depth`` entries has a free entry at the start of ``c``, except
+in cycle ``R`` after the block reset (section 9.1). A
 request taken in cycle ``t`` is written into the lowest free entry, unless
-its source is in reset in ``t``: such a request is taken and discarded. It
+its source is in reset in ``t`` or is not below ``num_req``: such a request
+is taken and discarded. It
 changes no state and gets no response, so a source held in reset never
 blocks the channel.
 
@@ -590,8 +592,10 @@ so a grant message is never lost under backpressure.
 A source reset (``req_rst_ni[s]``) has the meaning of section 9.2. In every
 cycle in which source ``s`` is in reset, its table entries are freed at the
 end of the cycle: requests not yet taken by the virtual port, requests in
-flight in the block, and responses not yet sent. A now-serving message
-already pending for ``s`` is still sent.
+flight in the block, and responses not yet presented on the channel. A
+response already presented stays until it is taken, because a presented
+transfer never changes, and a now-serving message already pending for ``s``
+is still sent.
 
 9 Resets
 ========

@@ -27,6 +27,8 @@ Module             Contents
 ``sau_doorbell``   doorbell state, compares, claim, interrupt lines
 ``sau_regs``       APB slave and register map, supervisor commands
 ``sau_fairness``   wait and hold timing, event records, event FIFO and counters
+``sau_fabric_if``  fabric build only: request table, virtual ports, response channel,
+                   grant messages and the advance hold
 =================  =====================================================================
 
 ``sau_core`` registers the requester resets into ``in_reset`` (reset value
@@ -83,6 +85,7 @@ Port                Dir    Type                            Meaning
 ``cmd_i``           in     ``sau_cmd_t``                   supervisor command, held until accepted
 ``cmd_age_i``       in     ``[AgeW]``                      supervisor command age
 ``cmd_accept_o``    out    1                               supervisor command accepted, cycle ``a``
+``advance_hold_i``  in     ``[NB]``                        no completion or force-advance for this bank
 ==================  =====  ==============================  ===============================================
 
 Each port head keeps a saturating age counter that is zero in its first
@@ -228,3 +231,19 @@ still being WAITING or HELD and not yet flagged, which sets ``starve_o`` for
 ``c + 1`` and captures the event record. Records move into the event FIFO
 one per cycle by a two-level priority pick. The FIFO head, the counters and
 the event-logged pulse go to ``sau_regs``.
+
+3.10 sau_fabric_if
+------------------
+
+``sau_fabric_if`` sits between the fabric channels and the per-source ports
+of ``sau_core``. Its 64 table entries are FREE, QUEUED, ISSUED or DONE and
+are taken lowest first. A linked list per source, with pointers to the
+oldest entry in flight, the next to offer and the newest, offers each
+source's requests to its core port in arrival order and matches the core's
+responses back to their entries in program order. One round robin over the
+table entries and the four bank message entries picks the transfer for the
+response channel, which is held until it is taken. A bank's message entry
+is written at the end of its grant cycle, and ``advance_hold_i`` of that
+bank is high while the entry is full. Each source keeps its last delivered
+waiting take response, so a grant sends a message exactly when that
+response has already left.
