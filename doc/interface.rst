@@ -466,8 +466,11 @@ value: the whole word for 64 bits, and the old half, zero-extended, in
 ``data[31:0]`` for 32 bits. Compare-and-swap returns the old value whether
 or not it stores.
 
-A memory operation accepted in cycle ``a`` takes effect in cycle ``a + 3``
-(its execute cycle) and answers in ``a + 4``. Operations on one word take
+A memory operation accepted in cycle ``a`` executes in cycle ``a + 3`` and
+answers in ``a + 4``, and its write reaches the memory at the end of
+``a + 4``. A later operation on the same word sees the result from its own
+execute cycle on, whatever the distance. A block reset asserted in cycle
+``a + 4`` or earlier discards the write, together with the response. Operations on one word take
 effect in lane acceptance order, and each sees the result of every
 operation accepted before it, including one accepted in the cycle before.
 Operations of different requesters on one word are therefore linearizable
@@ -607,7 +610,8 @@ is still sent.
 ``clk_i``. It clears all control state: port queues, lock and waiter
 tables, release queues, drain requests, arbitration pointers, doorbell
 pending, armed and enable bits, the time base, the fairness monitor and the
-registers. The memory and the doorbell compare values are not reset. Let
+registers. The memory and the doorbell compare values are not reset, and a
+memory write still in flight is lost (section 6). Let
 cycle ``R`` be the first cycle with ``rst_ni`` high. In cycle ``R`` every
 requester counts as in reset, so no port is ready. A request presented in
 cycle ``R`` is taken in ``R + 1``, and from ``R + 1`` on the block works

@@ -94,6 +94,7 @@ module sau_core
   sau_rel_cand_t   [NumBanks-1:0][NumReq-1:0] rel_cand;
   sau_rel_pop_t    [NumBanks-1:0]            rel_pop;
   sau_rel_push_t   [NumBanks-1:0]            rel_push;
+  sau_rel_push_t   [NumBanks-1:0]            rel_drop;
 
   sau_wait_entry_t [  NumReq-1:0]            wait_entry;
   sau_cancel_rec_t [  NumReq-1:0]            cancel_rec;
@@ -200,6 +201,7 @@ module sau_core
       .grant_o      (grant[bank]),
       .bcast_o      (bank_bcast[bank]),
       .rel_push_o   (rel_push[bank]),
+      .rel_drop_o   (rel_drop[bank]),
       .wait_entry_i (wait_entry),
       .cancel_rec_i (cancel_rec),
       .wait_set_o   (wait_set[bank]),
@@ -241,6 +243,7 @@ module sau_core
     .rel_room_o  (rel_room),
     .rel_cand_o  (rel_cand),
     .rel_pop_i   (rel_pop),
+    .rel_drop_i  (rel_drop),
     .drain_req_o (drain_req_o),
     .drain_ack_i (drain_ack_i)
   );

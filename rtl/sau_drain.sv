@@ -22,6 +22,11 @@ module sau_drain
   output sau_rel_cand_t [Cfg.num_lock_banks-1:0][Cfg.num_req-1:0] rel_cand_o,
   input  sau_rel_pop_t  [Cfg.num_lock_banks-1:0]                  rel_pop_i,
 
+  // Releases removed by a force-advance, matched by requester and lock
+  /* verilator lint_off UNUSEDSIGNAL */
+  input sau_rel_push_t [Cfg.num_lock_banks-1:0] rel_drop_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Drain handshake
   output logic [Cfg.num_req-1:0] drain_req_o,
   input  logic [Cfg.num_req-1:0] drain_ack_i
@@ -49,6 +54,27 @@ module sau_drain
 
   function automatic logic on_bank(logic [LockIdW-1:0] lock, logic [LockIdW-1:0] bank);
     return (lock & BankMask) == bank;
+  endfunction
+
+  // Every rise covers all entries present, so insertion order is also
+  // completion order, and the oldest entry of a bank carries the oldest
+  // timestamp.
+  function automatic sau_rel_cand_t oldest(logic [Depth-1:0] match,
+                                           logic [Depth-1:0][Depth-1:0] older,
+                                           logic [Depth-1:0][AgeW-1:0] age,
+                                           rel_entry_t [Depth-1:0] entries);
+    sau_rel_cand_t cand;
+    cand       = '0;
+    cand.valid = |match;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (match[i] && !(|(match & older[i]))) begin
+        cand.age    = cand.age | age[i];
+        cand.slot   = cand.slot | SlotW'(i);
+        cand.lock   = cand.lock | entries[i].lock;
+        cand.ticket = cand.ticket | entries[i].ticket;
+      end
+    end
+    return cand;
   endfunction
 
   // ==========================================================================
@@ -94,35 +120,35 @@ module sau_drain
   // Release queues
   // ==========================================================================
   for (genvar r = 0; r < NumReq; r++) begin : g_req
-    logic       [   Depth-1:0]            valid_q;
-    logic       [   Depth-1:0]            covered_q;
-    logic       [   Depth-1:0]            done_q;
-    rel_entry_t [   Depth-1:0]            entry_q;
-    logic       [   Depth-1:0][ AgeW-1:0] age_q;
+    logic          [   Depth-1:0]            valid_q;
+    logic          [   Depth-1:0]            covered_q;
+    logic          [   Depth-1:0]            done_q;
+    rel_entry_t    [   Depth-1:0]            entry_q;
+    logic          [   Depth-1:0][ AgeW-1:0] age_q;
     // older_q[i][j] is set when entry j went in before entry i.
-    logic       [   Depth-1:0][Depth-1:0] older_q;
-    // Completions by bank, kept in flops so that the offer to the bank
-    // arbiters starts from a register.
-    logic       [NumBanks-1:0][Depth-1:0] offer_q;
-    logic                                 accept_q;
-    logic                                 drain_q;
+    logic          [   Depth-1:0][Depth-1:0] older_q;
+    // Next cycle's offer is chosen here, so the bank arbiters start from
+    // a register.
+    sau_rel_cand_t [NumBanks-1:0]            cand_q;
+    logic                                    accept_q;
+    logic                                    drain_q;
 
-    logic       [   Depth-1:0]            valid_d;
-    logic       [   Depth-1:0]            covered_d;
-    logic       [   Depth-1:0]            done_d;
-    logic       [   Depth-1:0][ AgeW-1:0] age_d;
-    logic       [   Depth-1:0][Depth-1:0] older_d;
-    logic       [NumBanks-1:0][Depth-1:0] offer_d;
-    logic                                 drain_d;
+    logic          [   Depth-1:0]            valid_d;
+    logic          [   Depth-1:0]            covered_d;
+    logic          [   Depth-1:0]            done_d;
+    logic          [   Depth-1:0][ AgeW-1:0] age_d;
+    logic          [   Depth-1:0][Depth-1:0] older_d;
+    sau_rel_cand_t [NumBanks-1:0]            cand_d;
+    logic                                    drain_d;
 
     // ------------------------------------------------------------------------
     // Push
     // ------------------------------------------------------------------------
-    logic       [NumBanks-1:0]            push_hit;
-    logic                                 push_valid;
-    rel_entry_t                           push_entry;
-    logic       [   Depth-1:0]            free_slot;
-    logic       [   Depth-1:0]            write;
+    logic          [NumBanks-1:0]            push_hit;
+    logic                                    push_valid;
+    rel_entry_t                              push_entry;
+    logic          [   Depth-1:0]            free_slot;
+    logic          [   Depth-1:0]            write;
 
     always_comb begin
       push_entry = '0;
@@ -151,16 +177,34 @@ module sau_drain
     // ------------------------------------------------------------------------
     // Pop
     // ------------------------------------------------------------------------
-    logic [Depth-1:0] pop_hit;
+    logic [NumBanks-1:0] pop_bank;
+    logic [   Depth-1:0] pop_hit;
 
     always_comb begin
       pop_hit = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
+        pop_bank[b] = rel_pop_i[b].valid && (rel_pop_i[b].req_id == ReqIdW'(r));
         for (int unsigned i = 0; i < Depth; i++) begin
-          if (rel_pop_i[b].valid
-              && (rel_pop_i[b].req_id == ReqIdW'(r))
-              && (rel_pop_i[b].slot == SlotW'(i))) begin
+          if (pop_bank[b] && (rel_pop_i[b].slot == SlotW'(i))) begin
             pop_hit[i] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Drop
+    // ------------------------------------------------------------------------
+    logic [Depth-1:0] drop_hit;
+
+    always_comb begin
+      drop_hit = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        for (int unsigned i = 0; i < Depth; i++) begin
+          if (rel_drop_i[b].valid
+              && (rel_drop_i[b].req_id == ReqIdW'(r))
+              && (entry_q[i].lock == rel_drop_i[b].lock)) begin
+            drop_hit[i] = valid_q[i];
           end
         end
       end
@@ -169,6 +213,8 @@ module sau_drain
     // ------------------------------------------------------------------------
     // Drain handshake
     // ------------------------------------------------------------------------
+    // A drop leaves the request as it is, so a request whose entries were
+    // all dropped still takes its acknowledgment.
     logic ack_taken;
     logic rise;
 
@@ -181,7 +227,7 @@ module sau_drain
     // ------------------------------------------------------------------------
     // A rise covers every entry present now, and an acknowledgment completes
     // every covered one. A written slot starts neither covered nor done.
-    assign valid_d   = (valid_q & ~pop_hit) | write;
+    assign valid_d   = (valid_q & ~pop_hit & ~drop_hit) | write;
     assign covered_d = valid_d & ~write & (rise ? valid_q : covered_q);
     assign done_d    = valid_d & ~write & (ack_taken ? covered_q : done_q);
 
@@ -191,12 +237,39 @@ module sau_drain
                       :                                age_q[i] + AgeW'(1);
 
       assign older_d[i] = write[i] ? valid_q : (older_q[i] & ~write);
-
-      for (genvar b = 0; b < NumBanks; b++) begin : g_offer
-        assign offer_d[b][i] = done_d[i] && on_bank(entry_q[i].lock, LockIdW'(b));
-      end
     end
 
+    // ------------------------------------------------------------------------
+    // Next offer per bank
+    // ------------------------------------------------------------------------
+    // Entries done next cycle unless popped. A pop can only take the entry
+    // that its bank is offered now, so both outcomes are built ahead and the
+    // pop only selects between them, which keeps it off the ingress loop.
+    logic [Depth-1:0] kept;
+
+    assign kept = valid_q & ~drop_hit & (ack_taken ? covered_q : done_q);
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      logic          [Depth-1:0] on_this_bank;
+      logic          [Depth-1:0] offered;
+      sau_rel_cand_t             cand_stay;
+      sau_rel_cand_t             cand_popped;
+
+      for (genvar i = 0; i < Depth; i++) begin : g_on_bank
+        assign on_this_bank[i] = on_bank(entry_q[i].lock, LockIdW'(b));
+        assign offered[i]      = cand_q[b].valid && (cand_q[b].slot == SlotW'(i));
+      end
+
+      assign cand_stay   = oldest(kept & on_this_bank, older_q, age_d, entry_q);
+      assign cand_popped = oldest(kept & on_this_bank & ~offered, older_q, age_d, entry_q);
+      assign cand_d[b]   = pop_bank[b] ? cand_popped : cand_stay;
+
+      assign rel_cand_o[b][r] = cand_q[b];
+    end
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q   <= '0;
@@ -204,7 +277,7 @@ module sau_drain
         done_q    <= '0;
         age_q     <= '0;
         older_q   <= '0;
-        offer_q   <= '0;
+        cand_q    <= '0;
         accept_q  <= 1'b0;
         drain_q   <= 1'b0;
       end else begin
@@ -213,7 +286,7 @@ module sau_drain
         done_q    <= done_d;
         age_q     <= age_d;
         older_q   <= older_d;
-        offer_q   <= offer_d;
+        cand_q    <= cand_d;
         accept_q  <= rel_accept_i[r];
         drain_q   <= drain_d;
       end
@@ -242,40 +315,6 @@ module sau_drain
     end
 
     assign rel_room_o[r] = used < CountW'(Depth);
-
-    // ------------------------------------------------------------------------
-    // Oldest completion per bank
-    // ------------------------------------------------------------------------
-    // Every rise covers all entries present, so insertion order is also
-    // completion order, and the oldest entry of a bank carries the oldest
-    // timestamp.
-    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-      logic [Depth-1:0] match;
-      logic [Depth-1:0] pick;
-
-      assign match = offer_q[b];
-
-      for (genvar i = 0; i < Depth; i++) begin : g_pick
-        assign pick[i] = match[i] && !(|(match & older_q[i]));
-      end
-
-      sau_rel_cand_t cand;
-
-      always_comb begin
-        cand       = '0;
-        cand.valid = |match;
-        for (int unsigned i = 0; i < Depth; i++) begin
-          if (pick[i]) begin
-            cand.age    = cand.age | age_q[i];
-            cand.slot   = cand.slot | SlotW'(i);
-            cand.lock   = cand.lock | entry_q[i].lock;
-            cand.ticket = cand.ticket | entry_q[i].ticket;
-          end
-        end
-      end
-
-      assign rel_cand_o[b][r] = cand;
-    end
   end
 
   // ==========================================================================
@@ -298,7 +337,9 @@ module sau_drain
   logic [  NumReq-1:0] ack_all;
   logic [  NumReq-1:0] ack_last_q;
   logic [  NumReq-1:0] drain_all;
+  logic [  NumReq-1:0] drop_seen_q;
   logic [NumBanks-1:0] bad_push_bank;
+  logic [NumBanks-1:0] bad_drop_bank;
 
   for (genvar r = 0; r < NumReq; r++) begin : g_req_check
     assign bad_push[r] = !$onehot0(g_req[r].push_hit);
@@ -309,19 +350,32 @@ module sau_drain
     assign bad_flags[r]        = |(g_req[r].covered_q & ~g_req[r].valid_q)
                               || |(g_req[r].done_q & ~g_req[r].covered_q);
     assign bad_drain_high[r]   = g_req[r].drain_q
-                              && (!quiet_done || !(|(g_req[r].covered_q & ~g_req[r].done_q)));
+                              && (!quiet_done
+                                  || (!(|(g_req[r].covered_q & ~g_req[r].done_q))
+                                      && !drop_seen_q[r]));
     assign bad_drain_low[r] = !g_req[r].drain_q && |(g_req[r].covered_q & ~g_req[r].done_q);
-    // Offer flops agree with the entry state
+    // Offer registers match the oldest completion of the entries
     always_comb begin
       bad_offer[r] = 1'b0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
+        logic [Depth-1:0] match;
         for (int unsigned i = 0; i < Depth; i++) begin
-          if (g_req[r].offer_q[b][i] != (g_req[r].valid_q[i] && g_req[r].done_q[i] && on_bank(
-                  g_req[r].entry_q[i].lock, LockIdW'(b)
-              ))) begin
-            bad_offer[r] = 1'b1;
-          end
+          match[i] = g_req[r].valid_q[i] && g_req[r].done_q[i]
+                  && on_bank(g_req[r].entry_q[i].lock, LockIdW'(b));
         end
+        if (g_req[r].cand_q[b] != oldest(match, g_req[r].older_q, g_req[r].age_q,
+                                          g_req[r].entry_q)) begin
+          bad_offer[r] = 1'b1;
+        end
+      end
+    end
+
+    // A drop may leave the request high with nothing covered.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drop_seen_q[r] <= 1'b0;
+      end else begin
+        drop_seen_q[r] <= g_req[r].drain_d && (drop_seen_q[r] || |g_req[r].drop_hit);
       end
     end
 
@@ -381,14 +435,27 @@ module sau_drain
     else $error("bank %0d: pop of a slot that the bank was not offered", b);
 
     assign bad_push_bank[b] = rel_push_i[b].valid && !on_bank(rel_push_i[b].lock, LockIdW'(b));
+    assign bad_drop_bank[b] = rel_drop_i[b].valid && !on_bank(rel_drop_i[b].lock, LockIdW'(b));
+
+    // A bank executing a force-advance is busy and executes nothing else.
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rel_drop_i[b].valid |-> !rel_pop_i[b].valid && !rel_push_i[b].valid)
+    else $error("bank %0d: drop in the cycle of its own pop or push", b);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rel_drop_i[b].valid |-> (int'(rel_drop_i[b].req_id) < NumReq))
+    else $error("bank %0d: drop of an unknown requester", b);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) bad_push_bank == '0)
   else $error("push of a lock of another bank: %h", bad_push_bank);
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_drop_bank == '0)
+  else $error("drop of a lock of another bank: %h", bad_drop_bank);
+
   // Entry flags and order
   assert property (@(posedge clk_i) disable iff (!rst_ni) bad_offer == '0)
-  else $error("completion offer flops disagree with the entries: %h", bad_offer);
+  else $error("completion offer registers disagree with the entries: %h", bad_offer);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) bad_flags == '0)
   else $error("entry flags out of order: %h", bad_flags);

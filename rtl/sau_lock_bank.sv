@@ -26,6 +26,7 @@ module sau_lock_bank
   output sau_grant_t    grant_o,
   output sau_bcast_t    bcast_o,
   output sau_rel_push_t rel_push_o,
+  output sau_rel_push_t rel_drop_o,
 
   // Waiter table
   input  sau_wait_entry_t  [Cfg.num_req-1:0] wait_entry_i,
@@ -186,6 +187,7 @@ module sau_lock_bank
     wait_set_o    = '0;
     wait_cancel_o = '0;
     rel_push_o    = '0;
+    rel_drop_o    = '0;
 
     rsp_d.req_id  = evt_q.req_id;
 
@@ -260,6 +262,14 @@ module sau_lock_bank
             exec_write_en    = 1'b1;
             exec_write.state = LOCK_RELEASING;
             exec_write.owner = '0;
+          end
+
+          // Overtaken release leaves its queue
+          if (force_acts && (exec_entry.state == LOCK_RELEASING)) begin
+            rel_drop_o.valid  = 1'b1;
+            rel_drop_o.req_id = exec_entry.owner;
+            rel_drop_o.lock   = evt_q.lock;
+            rel_drop_o.ticket = exec_entry.serving;
           end
         end
 

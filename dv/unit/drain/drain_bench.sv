@@ -33,6 +33,7 @@ module drain_bench
   logic          [  NumReq-1:0]             rel_room;
   sau_rel_cand_t [NumBanks-1:0][NumReq-1:0] rel_cand;
   sau_rel_pop_t  [NumBanks-1:0]             rel_pop;
+  sau_rel_push_t [NumBanks-1:0]             rel_drop;
   logic          [  NumReq-1:0]             drain_req;
   logic          [  NumReq-1:0]             drain_ack;
 
@@ -46,6 +47,7 @@ module drain_bench
     .rel_room_o  (rel_room),
     .rel_cand_o  (rel_cand),
     .rel_pop_i   (rel_pop),
+    .rel_drop_i  (rel_drop),
     .drain_req_o (drain_req),
     .drain_ack_i (drain_ack)
   );
@@ -134,6 +136,8 @@ module drain_bench
   int            ack_delay_max;
   int            stray_rate;
   int            reset_rate;
+  int            drop_rate;
+  bit            directed;
 
   int            phase_errors;
   int            shown;
@@ -148,6 +152,12 @@ module drain_bench
   int            seen_full;
   int            seen_resets;
   int            seen_saturated;
+  int            seen_drops;
+  int            seen_drops_uncovered;
+  int            seen_drops_covered;
+  int            seen_drops_done;
+  int            seen_drops_at_ack;
+  int            seen_empty_acks;
   longint        last_ack_cycle    [  NumReq];
 
   function automatic bit chance(int percent);
@@ -218,7 +228,11 @@ module drain_bench
     rel_accept = '0;
     rel_push   = '0;
     rel_pop    = '0;
+    rel_drop   = '0;
     drain_ack  = '0;
+
+    // Directed cases drive the inputs themselves
+    if (directed) return;
 
     // Block reset
     if (reset_left > 0) begin
@@ -299,12 +313,39 @@ module drain_bench
         end
       end
     end
+
+    // Force-advance of a releasing lock on a bank that takes no other event
+    if (chance(drop_rate)) begin
+      int b;
+      int r;
+      int locks[$];
+      b = $urandom % NumBanks;
+      r = $urandom % NumReq;
+      if (!rel_pop[b].valid && !rel_push[b].valid) begin
+        for (int i = 0; i < Depth; i++) begin
+          if (model_q[r][i].valid && (model_q[r][i].lock % NumBanks == b)) begin
+            locks.push_back(model_q[r][i].lock);
+          end
+        end
+        rel_drop[b].valid  = 1'b1;
+        rel_drop[b].req_id = ReqIdW'(r);
+        rel_drop[b].ticket = TicketW'($urandom % (1 << Cfg.ticket_bits));
+        if (locks.size() > 0 && chance(85)) begin
+          rel_drop[b].lock = LockIdW'(locks[$urandom%locks.size()]);
+        end else begin
+          rel_drop[b].lock = LockIdW'(($urandom % (Cfg.num_locks / NumBanks)) * NumBanks + b);
+        end
+      end
+    end
   endtask
 
   // ==========================================================================
   // Reference step at the end of a cycle
   // ==========================================================================
   function automatic void model_step();
+    bit ack_taken[NumReq];
+    bit rise     [NumReq];
+
     if (!rst_n) begin
       model_reset();
       seen_resets++;
@@ -325,30 +366,57 @@ module drain_bench
     end
 
     for (int r = 0; r < NumReq; r++) begin
-      bit ack_taken;
       bit uncovered;
-      bit rise;
-      ack_taken = model_drain[r] && drain_ack[r];
-      uncovered = 1'b0;
+      bit pending_cover;
+      ack_taken[r]  = model_drain[r] && drain_ack[r];
+      uncovered     = 1'b0;
+      pending_cover = 1'b0;
       for (int i = 0; i < Depth; i++) begin
         if (model_q[r][i].valid && !model_q[r][i].covered) uncovered = 1'b1;
+        if (model_q[r][i].valid && model_q[r][i].covered && !model_q[r][i].done) begin
+          pending_cover = 1'b1;
+        end
       end
-      rise = !model_drain[r] && !drain_ack[r] && uncovered && (cycle + 1 >= first_cycle + Quiet);
+      rise[r] = !model_drain[r] && !drain_ack[r] && uncovered && (cycle + 1 >= first_cycle + Quiet);
+      if (ack_taken[r] && !pending_cover) seen_empty_acks++;
+    end
+
+    // A force-advance removes every entry of the old holder for the lock,
+    // whatever its state, at the end of the cycle.
+    for (int b = 0; b < NumBanks; b++) begin
+      if (rel_drop[b].valid) begin
+        int r;
+        r = int'(rel_drop[b].req_id);
+        seen_drops++;
+        for (int i = 0; i < Depth; i++) begin
+          if (model_q[r][i].valid && model_q[r][i].lock == int'(rel_drop[b].lock)) begin
+            if (!model_q[r][i].covered) seen_drops_uncovered++;
+            else if (!model_q[r][i].done) seen_drops_covered++;
+            else seen_drops_done++;
+            if (ack_taken[r] && model_q[r][i].covered && !model_q[r][i].done) seen_drops_at_ack++;
+            model_q[r][i].valid = 1'b0;
+          end
+        end
+      end
+    end
+
+    for (int r = 0; r < NumReq; r++) begin
       for (int i = 0; i < Depth; i++) begin
-        if (rise && model_q[r][i].valid) model_q[r][i].covered = 1'b1;
-        if (ack_taken && model_q[r][i].valid && model_q[r][i].covered && !model_q[r][i].done) begin
+        if (rise[r] && model_q[r][i].valid) model_q[r][i].covered = 1'b1;
+        if (ack_taken[r] && model_q[r][i].valid && model_q[r][i].covered
+            && !model_q[r][i].done) begin
           model_q[r][i].done         = 1'b1;
           model_q[r][i].offered_from = cycle + 1;
         end
       end
-      if (ack_taken) begin
+      if (ack_taken[r]) begin
         seen_acks++;
         last_ack_cycle[r] = cycle;
       end
       if (drain_ack[r] && !model_drain[r]) seen_ignored_acks++;
-      if (rise && cycle == last_ack_cycle[r] + 1) seen_quick_rises++;
+      if (rise[r] && cycle == last_ack_cycle[r] + 1) seen_quick_rises++;
       if (model_count(r) == Depth) seen_full++;
-      model_drain[r]    = rise || (model_drain[r] && !ack_taken);
+      model_drain[r]    = rise[r] || (model_drain[r] && !ack_taken[r]);
       model_accepted[r] = rel_accept[r];
     end
 
@@ -382,6 +450,196 @@ module drain_bench
   endfunction
 
   // ==========================================================================
+  // Directed force-advance cases
+  // ==========================================================================
+  // Requester 3 releases lock 5, and a second lock of the same bank serves
+  // where a case needs two entries.
+  localparam int DirReq = 3;
+  localparam int DirLock = 5;
+  localparam int DirOther = DirLock + NumBanks;
+  localparam int DirBank = DirLock % NumBanks;
+
+  function automatic void expect_that(bit ok, string what);
+    if (!ok) report(what);
+  endfunction
+
+  // Returns in the next cycle with its inputs cleared, after the outputs
+  // have been checked against the reference.
+  task automatic next_cycle();
+    @(negedge clk_i);
+    #1;
+  endtask
+
+  task automatic expect_offer(bit valid, int lock = 0, int ticket = 0, int age = 0);
+    sau_rel_cand_t cand;
+    cand = rel_cand[DirBank][DirReq];
+    if (!valid) begin
+      expect_that(!cand.valid, $sformatf("offer of lock %0d ticket %0d, expected none", cand.lock,
+                                         cand.ticket));
+    end else begin
+      expect_that(cand.valid && cand.lock == LockIdW'(lock) && cand.ticket == TicketW'(ticket)
+                  && cand.age == AgeW'(age), $sformatf(
+                  "offer valid %b lock %0d ticket %0d age %0d, expected lock %0d ticket %0d age %0d",
+                  cand.valid,
+                  cand.lock,
+                  cand.ticket,
+                  cand.age,
+                  lock,
+                  ticket,
+                  age
+                  ));
+    end
+  endtask
+
+  task automatic expect_drain(bit high);
+    expect_that(drain_req[DirReq] === high, $sformatf("drain request %b, expected %b",
+                                                      drain_req[DirReq], high));
+  endtask
+
+  // Release accepted in this cycle, pushed in the next; returns in the
+  // cycle after the push.
+  task automatic release_lock(int lock, int ticket);
+    rel_accept[DirReq] = 1'b1;
+    next_cycle();
+    rel_push[DirBank].valid  = 1'b1;
+    rel_push[DirBank].req_id = ReqIdW'(DirReq);
+    rel_push[DirBank].lock   = LockIdW'(lock);
+    rel_push[DirBank].ticket = TicketW'(ticket);
+    next_cycle();
+  endtask
+
+  task automatic drop_lock(int lock);
+    rel_drop[DirBank].valid  = 1'b1;
+    rel_drop[DirBank].req_id = ReqIdW'(DirReq);
+    rel_drop[DirBank].lock   = LockIdW'(lock);
+  endtask
+
+  task automatic acknowledge();
+    drain_ack[DirReq] = 1'b1;
+  endtask
+
+  task automatic pop_offer();
+    rel_pop[DirBank].valid  = 1'b1;
+    rel_pop[DirBank].req_id = ReqIdW'(DirReq);
+    rel_pop[DirBank].slot   = rel_cand[DirBank][DirReq].slot;
+  endtask
+
+  task automatic expect_empty();
+    expect_drain(1'b0);
+    expect_offer(1'b0);
+    expect_that(model_count(DirReq) == 0 && rel_room[DirReq], "release queue not empty");
+  endtask
+
+  task automatic run_directed();
+    directed = 1'b1;
+    next_cycle();
+    expect_empty();
+
+    // Drop before the request rises: the entry was in the queue, so the
+    // request still rises and takes an acknowledgment with nothing covered.
+    release_lock(DirLock, 11);
+    expect_drain(1'b0);
+    drop_lock(DirLock);
+    next_cycle();
+    expect_drain(1'b1);
+    expect_offer(1'b0);
+    acknowledge();
+    next_cycle();
+    repeat (3) begin
+      expect_empty();
+      next_cycle();
+    end
+
+    // Same, with an ignored acknowledgment that holds the request low
+    release_lock(DirLock, 12);
+    drop_lock(DirLock);
+    acknowledge();
+    next_cycle();
+    repeat (3) begin
+      expect_empty();
+      next_cycle();
+    end
+
+    // Drop while the request covers the entry
+    release_lock(DirLock, 13);
+    next_cycle();
+    expect_drain(1'b1);
+    drop_lock(DirLock);
+    next_cycle();
+    expect_drain(1'b1);
+    expect_offer(1'b0);
+    next_cycle();
+    acknowledge();
+    next_cycle();
+    repeat (3) begin
+      expect_empty();
+      next_cycle();
+    end
+
+    // Drop in the cycle of the acknowledgment
+    release_lock(DirLock, 14);
+    next_cycle();
+    expect_drain(1'b1);
+    acknowledge();
+    drop_lock(DirLock);
+    next_cycle();
+    repeat (3) begin
+      expect_empty();
+      next_cycle();
+    end
+
+    // Drop of an offered completion: the younger one of the bank moves up
+    release_lock(DirLock, 15);
+    next_cycle();
+    acknowledge();
+    next_cycle();
+    expect_offer(1'b1, DirLock, 15, 0);
+    release_lock(DirOther, 16);
+    next_cycle();
+    expect_drain(1'b1);
+    acknowledge();
+    next_cycle();
+    expect_offer(1'b1, DirLock, 15, 4);
+    drop_lock(DirLock);
+    next_cycle();
+    expect_offer(1'b1, DirOther, 16, 1);
+    pop_offer();
+    next_cycle();
+    repeat (3) begin
+      expect_empty();
+      next_cycle();
+    end
+
+    // Stale release after a force-advance and a retake: the acknowledgment
+    // of the first drain must not complete the second release.
+    release_lock(DirLock, 20);
+    next_cycle();
+    expect_drain(1'b1);
+    drop_lock(DirLock);
+    next_cycle();
+    release_lock(DirLock, 21);
+    expect_drain(1'b1);
+    acknowledge();
+    next_cycle();
+    expect_drain(1'b0);
+    expect_offer(1'b0);
+    next_cycle();
+    expect_drain(1'b1);
+    expect_offer(1'b0);
+    acknowledge();
+    next_cycle();
+    expect_offer(1'b1, DirLock, 21, 0);
+    pop_offer();
+    next_cycle();
+    repeat (3) begin
+      expect_empty();
+      next_cycle();
+    end
+
+    directed = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Phases
   // ==========================================================================
   // Checks and stimulus at the falling edge, the reference at the rising
@@ -412,6 +670,7 @@ module drain_bench
     ack_delay_max = 2;
     stray_rate    = 0;
     reset_rate    = 0;
+    drop_rate     = 0;
     run_cycles(4 * Depth + Quiet + 20);
   endtask
 
@@ -424,6 +683,12 @@ module drain_bench
     seen_full         = 0;
     seen_resets       = 0;
     seen_saturated    = 0;
+    seen_drops           = 0;
+    seen_drops_uncovered = 0;
+    seen_drops_covered   = 0;
+    seen_drops_done      = 0;
+    seen_drops_at_ack    = 0;
+    seen_empty_acks      = 0;
   endfunction
 
   // A phase that never reached the case it is meant for fails.
@@ -439,6 +704,12 @@ module drain_bench
         "%s %s: %0d pushes, %0d pops, %0d acks, %0d ignored acks, %0d quick rises, %0d full, %0d reset cycles, %0d saturated offers",
         Name, phase, seen_pushes, seen_pops, seen_acks, seen_ignored_acks, seen_quick_rises,
         seen_full, seen_resets, seen_saturated);
+    if (seen_drops > 0) begin
+      $display(
+          "%s %s: %0d drops, removing %0d uncovered, %0d covered and %0d done entries, %0d at an acknowledgment, %0d empty acks",
+          Name, phase, seen_drops, seen_drops_uncovered, seen_drops_covered, seen_drops_done,
+          seen_drops_at_ack, seen_empty_acks);
+    end
     if (phase_errors == 0) begin
       passed_o++;
       $display("%s %s: pass", Name, phase);
@@ -463,8 +734,11 @@ module drain_bench
     rel_accept   = '0;
     rel_push     = '0;
     rel_pop      = '0;
+    rel_drop     = '0;
     drain_ack    = '0;
     refuse_rate  = 10;
+    drop_rate    = 0;
+    directed     = 1'b0;
     for (int r = 0; r < NumReq; r++) begin
       ack_timer[r]      = -1;
       late_ack[r]       = -1;
@@ -486,6 +760,7 @@ module drain_bench
     pop_rate      = 50;
     ack_delay_max = 8;
     stray_rate    = 5;
+    drop_rate     = 2;
     run_cycles(4000);
     settle();
     finish_phase("random traffic");
@@ -515,6 +790,7 @@ module drain_bench
     pop_rate      = 15;
     ack_delay_max = 30;
     stray_rate    = 2;
+    drop_rate     = 2;
     run_cycles(3000);
     settle();
     require("full queue", seen_full);
@@ -526,6 +802,7 @@ module drain_bench
     ack_delay_max = 12;
     stray_rate    = 5;
     reset_rate    = 15;
+    drop_rate     = 3;
     run_cycles(5000);
     settle();
     require("reset cycle", seen_resets);
@@ -545,6 +822,26 @@ module drain_bench
     settle();
     require("saturated age", seen_saturated);
     finish_phase("age saturation");
+
+    // Force-advances of releasing locks
+    accept_rate   = 60;
+    pop_rate      = 40;
+    ack_delay_max = 6;
+    stray_rate    = 5;
+    drop_rate     = 25;
+    run_cycles(4000);
+    settle();
+    require("drop of an uncovered entry", seen_drops_uncovered);
+    require("drop of a covered entry", seen_drops_covered);
+    require("drop of a completed entry", seen_drops_done);
+    require("drop at an acknowledgment", seen_drops_at_ack);
+    require("acknowledgment with nothing covered", seen_empty_acks);
+    finish_phase("force-advance drops");
+
+    // Directed force-advance cases
+    run_directed();
+    settle();
+    finish_phase("force-advance directed");
 
     running = 1'b0;
     done_o  = 1'b1;

@@ -29,6 +29,9 @@ package lock_bank_env_pkg;
     bit                  in_reset          [  NumReq];
     rel_entry_t          relq              [  NumReq] [$];
     int                  drain_delay;
+    // Share of dropped releases left queued, so that their completions
+    // still reach the bank's stale check
+    int                  stale_keep;
 
     // Last outputs seen on each bank
     tb_rsp_t             seen_rsp          [NumBanks];
@@ -39,6 +42,8 @@ package lock_bank_env_pkg;
     int                  seen_bcast_cycle  [NumBanks];
     tb_note_t            seen_grant        [NumBanks];
     int                  seen_grant_cycle  [NumBanks];
+    tb_note_t            seen_drop         [NumBanks];
+    int                  seen_drop_cycle   [NumBanks];
     int                  accept_cycle      [NumBanks];
 
     string               prefix;
@@ -54,6 +59,7 @@ package lock_bank_env_pkg;
       passed            = 0;
       failed            = 0;
       drain_delay       = 4;
+      stale_keep        = 0;
       clear_tb_state();
     endfunction
 
@@ -64,6 +70,8 @@ package lock_bank_env_pkg;
         seen_cmd[b]         = '{default: 0};
         seen_bcast[b]       = '{default: 0};
         seen_grant[b]       = '{default: 0};
+        seen_drop[b]        = '{default: 0};
+        seen_drop_cycle[b]  = -1;
         seen_rsp_cycle[b]   = -1;
         seen_cmd_cycle[b]   = -1;
         seen_bcast_cycle[b] = -1;
@@ -98,11 +106,13 @@ package lock_bank_env_pkg;
         sau_grant_t    grant;
         sau_bcast_t    bcast;
         sau_rel_push_t push;
+        sau_rel_push_t drop;
         rsp   = vif.rsp[b];
         cmd   = vif.cmd_rsp[b];
         grant = vif.grant[b];
         bcast = vif.bcast[b];
         push  = vif.rel_push[b];
+        drop  = vif.rel_drop[b];
 
         if (vif.busy[b] !== model.busy_now[b]) begin
           fail($sformatf("bank %0d busy %b, expected %b", b, vif.busy[b], model.busy_now[b]));
@@ -228,6 +238,28 @@ package lock_bank_env_pkg;
                  ));
           end
         end
+
+        if (drop.valid !== model.drop_now[b].valid) begin
+          fail($sformatf(
+               "bank %0d release drop valid %b, expected %b", b, drop.valid, model.drop_now[b].valid
+               ));
+        end else if (drop.valid) begin
+          if (drop.req_id != model.drop_now[b].req || drop.lock != model.drop_now[b].lock
+              || drop.ticket != model.drop_now[b].ticket) begin
+            fail($sformatf(
+                 "bank %0d release drop %0d lock %0d ticket %0d, expected %0d %0d %0d",
+                 b,
+                 drop.req_id,
+                 drop.lock,
+                 drop.ticket,
+                 model.drop_now[b].req,
+                 model.drop_now[b].lock,
+                 model.drop_now[b].ticket
+                 ));
+          end
+          seen_drop[b]       = model.drop_now[b];
+          seen_drop_cycle[b] = cycle_no;
+        end
       end
 
       for (int r = 0; r < NumReq; r++) begin
@@ -301,6 +333,17 @@ package lock_bank_env_pkg;
           relq[model.push_now[b].req].push_back(
               '{lock: model.push_now[b].lock, ticket: model.push_now[b].ticket,
               ready: cycle_no + 1 + $urandom_range(drain_delay)});
+        end
+      end
+
+      // A dropped release leaves the queue of its requester
+      for (int b = 0; b < NumBanks; b++) begin
+        if (model.drop_now[b].valid && $urandom_range(99) >= stale_keep) begin
+          int r;
+          r = model.drop_now[b].req;
+          for (int j = relq[r].size() - 1; j >= 0; j--) begin
+            if (relq[r][j].lock == model.drop_now[b].lock) relq[r].delete(j);
+          end
         end
       end
 
@@ -483,6 +526,25 @@ package lock_bank_env_pkg;
                   ));
     endtask
 
+    // Drop of a release by a force-advance accepted in cycle a, seen in its
+    // execute cycle
+    function void drop_expect(int a, int req, int lock, int ticket);
+      int b;
+      b = bank_of(lock);
+      expect_that(seen_drop_cycle[b] == a + 1 && seen_drop[b].req == req
+                  && seen_drop[b].lock == lock && seen_drop[b].ticket == ticket, $sformatf(
+                  "drop in %0d of requester %0d lock %0d ticket %0d, expected %0d %0d %0d %0d",
+                  seen_drop_cycle[b],
+                  seen_drop[b].req,
+                  seen_drop[b].lock,
+                  seen_drop[b].ticket,
+                  a + 1,
+                  req,
+                  lock,
+                  ticket
+                  ));
+    endfunction
+
     function void wait_expect(int req, sau_wait_state_e state, bit record);
       expect_that(vif.wait_entry[req].state == state && vif.cancel_rec[req].canceled == record,
                   $sformatf(
@@ -511,6 +573,7 @@ package lock_bank_env_pkg;
         "requester_reset":      test_requester_reset();
         "reset_meets_loop":     test_reset_meets_loop();
         "force_advance":        test_force_advance();
+        "force_drop":           test_force_drop();
         "stale_completion":     test_stale_completion();
         "ticket_wrap":          test_ticket_wrap();
         "random_dense":         test_random(6000, 2, 85, 4, 3);
@@ -542,6 +605,7 @@ package lock_bank_env_pkg;
       run_test("requester_reset");
       run_test("reset_meets_loop");
       run_test("force_advance");
+      run_test("force_drop");
       run_test("stale_completion");
       run_test("ticket_wrap");
       run_test("random_dense");
@@ -839,16 +903,22 @@ package lock_bank_env_pkg;
       issue(EV_FORCE, 0, 5, 0);
       a = accept_cycle[1];
       advance_expect(a, 0, 5, 1, 1);
+      expect_that(seen_drop_cycle[1] < 0, "force-advance of a held lock dropped a release");
       port_expect(EV_RELEASE, 0, 5, ST_NOT_OWNER);
 
-      // Releasing lock, then the stale completion retires in one cycle
+      // Releasing lock: the release is dropped, and a stale completion
+      // offered anyway retires in one cycle
       port_expect(EV_RELEASE, 1, 5, ST_OK);
       command(EV_FORCE, 5, 2, status);
       expect_that(status == ST_STALE, "force-advance with next serving accepted");
+      expect_that(seen_drop_cycle[1] < 0, "refused force-advance dropped a release");
       issue(EV_FORCE, 0, 5, 1);
       a = accept_cycle[1];
       advance_expect(a, 0, 5, 2, 2);
-      complete(1, 5, a);
+      drop_expect(a, 1, 5, 1);
+      expect_that(relq[1].size() == 0, "dropped release still queued");
+      issue(EV_COMPLETE, 1, 5, 1);
+      a = accept_cycle[1];
       issue(EV_INSPECT, 0, 5);
       expect_that(accept_cycle[1] == a + 2, "retired completion kept the bank busy");
       idle(2);
@@ -859,9 +929,70 @@ package lock_bank_env_pkg;
       issue(EV_FORCE, 0, 5, 2);
       a = accept_cycle[1];
       advance_expect(a, 0, 5, -1, 3);
+      expect_that(seen_drop_cycle[1] < a, "force-advance of a held lock dropped a release");
       port_expect(EV_RELEASE, 2, 5, ST_NOT_HELD);
       command(EV_FORCE, 5, 3, status);
       expect_that(status == ST_STALE, "force-advance of a freed lock accepted");
+    endtask
+
+    task test_force_drop();
+      int a;
+      int status;
+      // Requester 3 releases lock 5 and the lock is forced on to the waiter
+      take_expect(3, 5, 0, 1);
+      take_expect(1, 5, 1, 0);
+      port_expect(EV_RELEASE, 3, 5, ST_OK);
+      command(EV_FORCE, 5, 0, status);
+      a = accept_cycle[1];
+      expect_that(status == ST_OK, "force-advance of a releasing lock refused");
+      drop_expect(a, 3, 5, 0);
+      expect_that(relq[3].size() == 0, "dropped release still queued");
+      advance_expect(a, 0, 5, 1, 1);
+      port_expect(EV_RELEASE, 3, 5, ST_NOT_OWNER);
+
+      // Requester 3 takes the lock again and releases it
+      take_expect(3, 5, 2, 0);
+      port_expect(EV_RELEASE, 1, 5, ST_OK);
+      complete(1, 5, a);
+      advance_expect(a, 0, 5, 3, 2);
+      port_expect(EV_RELEASE, 3, 5, ST_OK);
+      expect_that(relq[3].size() == 1 && relq[3][0].ticket == 2, "second release not queued");
+
+      // A completion of the first release must not complete the second
+      issue(EV_COMPLETE, 3, 5, 0);
+      a = accept_cycle[1];
+      expect_that(seen_drop_cycle[1] < a, "completion dropped a release");
+      issue(EV_INSPECT, 0, 5);
+      expect_that(accept_cycle[1] == a + 2, "stale completion kept the bank busy");
+      idle(2);
+      expect_that(seen_cmd[1].state == LOCK_RELEASING && seen_cmd[1].owner == 3
+                  && seen_cmd[1].serving == 2, "stale completion advanced the lock");
+      complete(3, 5, a);
+      advance_expect(a, 0, 5, -1, 3);
+
+      // Owner in reset: its release is dropped all the same
+      take_expect(2, 3, 0, 1);
+      port_expect(EV_RELEASE, 2, 3, ST_OK);
+      in_reset[2] = 1;
+      command(EV_FORCE, 3, 0, status);
+      a = accept_cycle[1];
+      expect_that(status == ST_OK, "force-advance of a reset owner's lock refused");
+      drop_expect(a, 2, 3, 0);
+      in_reset[2] = 0;
+      lock_expect(3, M_FREE, 0, 1, 1);
+
+      // Bank 0, with one more release of the owner left queued
+      take_expect(0, 4, 0, 1);
+      take_expect(0, 1, 0, 1);
+      port_expect(EV_RELEASE, 0, 4, ST_OK);
+      port_expect(EV_RELEASE, 0, 1, ST_OK);
+      command(EV_FORCE, 4, 0, status);
+      a = accept_cycle[0];
+      drop_expect(a, 0, 4, 0);
+      expect_that(relq[0].size() == 1 && relq[0][0].lock == 1, "wrong release dropped");
+      lock_expect(4, M_FREE, 0, 1, 1);
+      complete(0, 1, a);
+      advance_expect(a, 0, 1, -1, 1);
     endtask
 
     task test_stale_completion();
@@ -871,13 +1002,15 @@ package lock_bank_env_pkg;
       port_expect(EV_RELEASE, 0, 7, ST_OK);
       command(EV_FORCE, 7, 0, status);
       expect_that(status == ST_OK, "force-advance of a releasing lock refused");
+      drop_expect(accept_cycle[1], 0, 7, 0);
       idle(2);
       take_expect(0, 7, 1, 1);
       port_expect(EV_RELEASE, 0, 7, ST_OK);
 
-      // The completion of ticket 0 finds the lock releasing by the same
-      // owner, at ticket 1
-      complete(0, 7, a);
+      // A completion of ticket 0 offered anyway finds the lock releasing by
+      // the same owner, at ticket 1
+      issue(EV_COMPLETE, 0, 7, 0);
+      a = accept_cycle[1];
       issue(EV_INSPECT, 0, 7);
       expect_that(accept_cycle[1] == a + 2, "stale completion kept the bank busy");
       idle(2);
@@ -946,6 +1079,7 @@ package lock_bank_env_pkg;
       bit used_req [NumReq];
       bit cmd_used;
       drain_delay = delay;
+      stale_keep  = 30;
       for (int i = 0; i < cycles; i++) begin
         // Block reset in mid-traffic
         if (i == cycles / 2) block_reset();
@@ -1036,6 +1170,7 @@ package lock_bank_env_pkg;
         end
         cycle();
       end
+      stale_keep = 0;
     endtask
 
     // Cases the runs must have reached
@@ -1046,14 +1181,15 @@ package lock_bank_env_pkg;
       expect_that(model.grants > 100, "few grants");
       expect_that(model.frees > 100, "few frees");
       expect_that(model.stale_retires > 10, "few retired completions");
+      expect_that(model.drops > 10, "few dropped releases");
       expect_that(model.reset_cancels > 10, "few requester-reset cancels");
       expect_that(model.record_moves > 10, "few cancels into the record");
       expect_that(model.canceled_entries > 10, "few CANCELED entries");
       $display("coverage: skips %p grants %0d frees %0d retired %0d reset cancels %0d",
                model.skip_hist, model.grants, model.frees, model.stale_retires,
                model.reset_cancels);
-      $display("coverage: record moves %0d canceled entries %0d", model.record_moves,
-               model.canceled_entries);
+      $display("coverage: record moves %0d canceled entries %0d drops %0d", model.record_moves,
+               model.canceled_entries, model.drops);
     endtask
 
   endclass

@@ -49,6 +49,7 @@ module lock_bank_harness
       .grant_o      (bus.grant[bank]),
       .bcast_o      (bus.bcast[bank]),
       .rel_push_o   (bus.rel_push[bank]),
+      .rel_drop_o   (bus.rel_drop[bank]),
       .wait_entry_i (bus.wait_entry),
       .cancel_rec_i (bus.cancel_rec),
       .wait_set_o   (wait_set[bank]),

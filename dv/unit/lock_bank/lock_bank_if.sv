@@ -19,6 +19,7 @@ interface lock_bank_if;
   sau_grant_t      [NumBanks-1:0] grant;
   sau_bcast_t      [NumBanks-1:0] bcast;
   sau_rel_push_t   [NumBanks-1:0] rel_push;
+  sau_rel_push_t   [NumBanks-1:0] rel_drop;
 
   sau_wait_entry_t [  NumReq-1:0] wait_entry;
   sau_cancel_rec_t [  NumReq-1:0] cancel_rec;

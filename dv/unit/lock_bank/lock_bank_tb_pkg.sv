@@ -82,7 +82,7 @@ package lock_bank_tb_pkg;
     int unsigned hold_start;
   } tb_cmd_rsp_t;
 
-  // Grant, broadcast and release push share one shape
+  // Grant, broadcast, release push and drop share one shape
   typedef struct {
     bit valid;
     int req;
@@ -152,6 +152,7 @@ package lock_bank_tb_pkg;
     tb_note_t    bcast_now        [  NumBanks];
     tb_note_t    grant_now        [  NumBanks];
     tb_note_t    push_now         [  NumBanks];
+    tb_note_t    drop_now         [  NumBanks];
 
     // Registered outputs of the next cycle
     bit          busy_nxt         [  NumBanks];
@@ -166,6 +167,7 @@ package lock_bank_tb_pkg;
     int          grants;
     int          frees;
     int          stale_retires;
+    int          drops;
     int          reset_cancels;
     int          record_moves;
     int          canceled_entries;
@@ -181,6 +183,7 @@ package lock_bank_tb_pkg;
       grants           = 0;
       frees            = 0;
       stale_retires    = 0;
+      drops            = 0;
       reset_cancels    = 0;
       record_moves     = 0;
       canceled_entries = 0;
@@ -345,7 +348,12 @@ package lock_bank_tb_pkg;
 
         EV_FORCE: begin
           if (lk_state[l] inside {M_HELD, M_RELEASING} && lk_serving[l] == ev.ticket) begin
-            cmd_nxt[b]  = lock_view(l, ST_OK);
+            cmd_nxt[b] = lock_view(l, ST_OK);
+            // The old holder's release leaves its queue in this cycle.
+            if (lk_state[l] == M_RELEASING) begin
+              drop_now[b] = '{valid: 1, req: lk_owner[l], lock: l, ticket: lk_serving[l]};
+              drops++;
+            end
             lk_owner[l] = -1;
             start_sweep(b, l);
           end else begin
@@ -427,6 +435,7 @@ package lock_bank_tb_pkg;
         bcast_nxt[b] = '{default: 0};
         grant_now[b] = '{default: 0};
         push_now[b]  = '{default: 0};
+        drop_now[b]  = '{default: 0};
       end
 
       for (int b = 0; b < NumBanks; b++) begin
