@@ -66,10 +66,9 @@ module sau_fairness
   localparam int unsigned GroupSize = 16;
   localparam int unsigned NumGroups = (NumItems + GroupSize - 1) / GroupSize;
   localparam int unsigned PaddedItems = NumGroups * GroupSize;
-  localparam int unsigned SumW = StampW + 2;
+  localparam int unsigned HalfW = StampW / 2;
 
   typedef logic [StampW-1:0] stamp_t;
-  typedef logic [LimitW-1:0] limit_t;
   typedef logic [LengthW-1:0] length_t;
   typedef logic [ClassW-1:0] class_t;
 
@@ -115,23 +114,6 @@ module sau_fairness
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  // Decides whether an item that started in the cycle of stamp start is past
-  // the limit in the cycle after the one of stamp now. The length is taken
-  // modulo the stamp width, so the sum start + limit - now - 1 is formed in
-  // two more bits and read at its top two bits. One carry chain decides.
-  //   at_or_past: now >= limit
-  //   passed:     now + 1 > limit, with now + 1 wrapping to zero
-  //   wrapped:    the stamp wrapped after the start, up to the next cycle
-  function automatic logic past_limit(stamp_t start, limit_t limit, stamp_t now, logic at_or_past,
-                                      logic passed, logic wrapped);
-    logic [SumW-1:0] sum;
-    logic            crossed;
-
-    sum     = {2'b00, start} + {2'b00, limit} + {2'b11, ~now};
-    crossed = sum[SumW-1] || (!at_or_past && !sum[SumW-2]);
-    return (passed && wrapped) || ((passed ^ wrapped) && crossed);
-  endfunction
-
   // Balanced adder tree
   function automatic logic [TallyW-1:0] count_ones(logic [NumItems-1:0] bits);
     logic [TreeSize-1:0][TallyW-1:0] level;
@@ -156,28 +138,23 @@ module sau_fairness
     return bits & (~bits + 1'b1);
   endfunction
 
+  // Difference of two stamps with the upper half formed for both borrows at
+  // once. Every lock has one, so synthesis would otherwise build the cheapest
+  // chain across all 32 bits.
+  function automatic length_t split_difference(stamp_t minuend, stamp_t subtrahend);
+    logic [  HalfW:0] low;
+    logic [HalfW-1:0] high;
+    logic [HalfW-1:0] high_less;
+
+    low       = {1'b0, minuend[HalfW-1:0]} - {1'b0, subtrahend[HalfW-1:0]};
+    high      = minuend[StampW-1:HalfW] - subtrahend[StampW-1:HalfW];
+    high_less = minuend[StampW-1:HalfW] + ~subtrahend[StampW-1:HalfW];
+    return {low[HalfW] ? high_less : high, low[HalfW-1:0]};
+  endfunction
+
   // ==========================================================================
-  // Class limits
+  // Class map
   // ==========================================================================
-  logic                  stamp_max;
-  logic [NumClasses-1:0] wait_at_or_past;
-  logic [NumClasses-1:0] wait_passed;
-  logic [NumClasses-1:0] wait_zero;
-  logic [NumClasses-1:0] hold_at_or_past;
-  logic [NumClasses-1:0] hold_passed;
-  logic [NumClasses-1:0] hold_zero;
-
-  assign stamp_max = &stamp_i;
-
-  for (genvar k = 0; k < NumClasses; k++) begin : g_class
-    assign wait_at_or_past[k] = stamp_i >= wait_limit_i[k];
-    assign wait_passed[k]     = wait_at_or_past[k] && !stamp_max;
-    assign wait_zero[k]       = wait_limit_i[k] == '0;
-    assign hold_at_or_past[k] = stamp_i >= hold_limit_i[k];
-    assign hold_passed[k]     = hold_at_or_past[k] && !stamp_max;
-    assign hold_zero[k]       = hold_limit_i[k] == '0;
-  end
-
   // The class of a flag is taken from the map of the cycle before it.
   logic [NumLocks-1:0][ClassW-1:0] class_map_q;
 
@@ -192,108 +169,107 @@ module sau_fairness
   // ==========================================================================
   // Wait timing
   // ==========================================================================
+  // Every wait counts its own length, which the record takes as it is. Each
+  // class is compared a cycle ahead against the limit register itself, so
+  // the class lookup of the flag cycle stays off the compare.
   logic    [NumReq-1:0]                 waiting;
   logic    [NumReq-1:0]                 wait_flag;
   class_t  [NumReq-1:0]                 wait_class;
   logic    [NumReq-1:0]                 wait_flagged_q;
   logic    [NumReq-1:0][NumClasses-1:0] wait_pre_q;
-  length_t [NumReq-1:0]                 wait_length;
+  length_t [NumReq-1:0]                 wait_length_q;
 
   for (genvar r = 0; r < NumReq; r++) begin : g_wait
-    stamp_t                  start_q;
-    logic                    wrap_q;
-    logic                    wrap_d;
-    logic   [NumClasses-1:0] pre_d;
+    logic [NumClasses-1:0] pre_d;
 
     assign waiting[r] = wait_entry_i[r].state == WAIT_WAITING;
 
-    // Wrap seen since the start, including the next cycle
-    assign wrap_d = (waiting[r] && wrap_q) || stamp_max;
-
-    // Every class is evaluated, so the class lookup of the next cycle stays
-    // off this path. A wait that starts in the next cycle is one cycle long
-    // there and passes only a zero limit.
+    // A wait that starts in the next cycle is one cycle long there and
+    // passes only a zero limit.
     always_comb begin
       for (int unsigned k = 0; k < NumClasses; k++) begin
         if (waiting[r]) begin
-          pre_d[k] = past_limit(start_q, wait_limit_i[k], stamp_i, wait_at_or_past[k],
-                                wait_passed[k], wrap_d);
+          pre_d[k] = wait_length_q[r] >= wait_limit_i[k];
         end else begin
-          pre_d[k] = wait_zero[k];
+          pre_d[k] = wait_limit_i[k] == '0;
         end
       end
     end
 
-    // The start is the stamp of the cycle before the entry turns WAITING.
+    // The count wraps only after the wait has been flagged.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        start_q           <= '0;
-        wrap_q            <= 1'b0;
+        wait_length_q[r]  <= '0;
         wait_pre_q[r]     <= '0;
         wait_flagged_q[r] <= 1'b0;
       end else begin
-        if (!waiting[r]) begin
-          start_q <= stamp_i;
-        end
-        wrap_q            <= wrap_d;
+        wait_length_q[r]  <= waiting[r] ? wait_length_q[r] + 1'b1 : length_t'(1);
         wait_pre_q[r]     <= pre_d;
         wait_flagged_q[r] <= waiting[r] && (wait_flagged_q[r] || wait_flag[r]);
       end
     end
 
-    assign wait_class[r]  = class_map_q[wait_entry_i[r].lock[LockSelW-1:0]];
-    assign wait_flag[r]   = waiting[r] && wait_pre_q[r][wait_class[r]] && !wait_flagged_q[r];
-    assign wait_length[r] = stamp_i - start_q;
+    assign wait_class[r] = class_map_q[wait_entry_i[r].lock[LockSelW-1:0]];
+    assign wait_flag[r]  = waiting[r] && wait_pre_q[r][wait_class[r]] && !wait_flagged_q[r];
+  end
+
+  // ==========================================================================
+  // Hold bounds
+  // ==========================================================================
+  // Each class keeps stamp - limit of the cycle before the flag cycle. A hold
+  // has passed its limit once its start lies at or before that bound. The
+  // borrow tells that the bound lies before the last wrap of the stamp.
+  stamp_t [NumClasses-1:0] hold_bound_q;
+  logic   [NumClasses-1:0] hold_bound_wrap_q;
+  logic                    stamp_zero;
+
+  assign stamp_zero = stamp_i == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_bound_q      <= '0;
+      hold_bound_wrap_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumClasses; k++) begin
+        {hold_bound_wrap_q[k], hold_bound_q[k]} <= {1'b0, stamp_i} - {1'b0, hold_limit_i[k]};
+      end
+    end
   end
 
   // ==========================================================================
   // Hold timing
   // ==========================================================================
-  logic    [NumLocks-1:0] held;
-  logic    [NumLocks-1:0] hold_flag;
-  logic    [NumLocks-1:0] hold_pre_q;
-  logic    [NumLocks-1:0] hold_flagged_q;
-  length_t [NumLocks-1:0] hold_length;
+  logic [NumLocks-1:0] held;
+  logic [NumLocks-1:0] hold_flag;
+  logic [NumLocks-1:0] hold_wrap_q;
+  logic [NumLocks-1:0] hold_flagged_q;
 
   for (genvar l = 0; l < NumLocks; l++) begin : g_hold
-    class_t class_now;
-    logic   wrap_q;
-    logic   wrap_d;
-    logic   pre_d;
+    stamp_t bound;
+    logic   bound_wrap;
+    logic   reached;
 
-    assign held[l]   = lock_table_i[l].state == LOCK_HELD;
-    assign class_now = class_map_i[l];
-    assign wrap_d    = (held[l] && wrap_q) || stamp_max;
+    assign held[l]    = lock_table_i[l].state == LOCK_HELD;
+    assign bound      = hold_bound_q[class_map_q[l]];
+    assign bound_wrap = hold_bound_wrap_q[class_map_q[l]];
 
-    always_comb begin
-      if (held[l]) begin
-        pre_d = past_limit(
-          lock_table_i[l].hold_start,
-          hold_limit_i[class_now],
-          stamp_i,
-          hold_at_or_past[class_now],
-          hold_passed[class_now],
-          wrap_d
-        );
-      end else begin
-        pre_d = hold_zero[class_now];
-      end
-    end
+    // The start and the bound compare directly when both or neither lie
+    // before a wrap. Otherwise only a start before the wrap has passed.
+    assign reached = (hold_wrap_q[l] == bound_wrap) ? (bound >= lock_table_i[l].hold_start) :
+                     hold_wrap_q[l];
 
+    // Wrap of the stamp since the grant, up to this cycle
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        wrap_q            <= 1'b0;
-        hold_pre_q[l]     <= 1'b0;
+        hold_wrap_q[l]    <= 1'b0;
         hold_flagged_q[l] <= 1'b0;
       end else begin
-        wrap_q            <= wrap_d;
-        hold_pre_q[l]     <= pre_d;
+        hold_wrap_q[l]    <= held[l] && (hold_wrap_q[l] || stamp_zero);
         hold_flagged_q[l] <= held[l] && (hold_flagged_q[l] || hold_flag[l]);
       end
     end
 
-    assign hold_flag[l]   = held[l] && hold_pre_q[l] && !hold_flagged_q[l];
-    assign hold_length[l] = stamp_i - lock_table_i[l].hold_start;
+    assign hold_flag[l] = held[l] && reached && !hold_flagged_q[l];
   end
 
   // ==========================================================================
@@ -336,14 +312,31 @@ module sau_fairness
 
   wait_record_t [  NumReq-1:0] wait_record_q;
   hold_record_t [NumLocks-1:0] hold_record_q;
+  logic         [NumLocks-1:0] hold_raw_q;
+  stamp_t                      flag_stamp_q;
 
   for (genvar r = 0; r < NumReq; r++) begin : g_wait_record
     always_ff @(posedge clk_i) begin
       if (capture[r]) begin
         wait_record_q[r].lock   <= wait_entry_i[r].lock;
         wait_record_q[r].ticket <= wait_entry_i[r].ticket;
-        wait_record_q[r].length <= wait_length[r];
+        wait_record_q[r].length <= wait_length_q[r];
       end
+    end
+  end
+
+  // A hold record takes the start of the hold in its length field and turns
+  // it into the length in the cycle after, from the stamp of the flag cycle.
+  // This keeps the subtract off the capture and off the stamp fan-out.
+  always_ff @(posedge clk_i) begin
+    flag_stamp_q <= stamp_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_raw_q <= '0;
+    end else begin
+      hold_raw_q <= capture[NumItems-1:NumReq];
     end
   end
 
@@ -352,7 +345,9 @@ module sau_fairness
       if (capture[NumReq+l]) begin
         hold_record_q[l].ticket <= lock_table_i[l].serving;
         hold_record_q[l].owner  <= lock_table_i[l].owner;
-        hold_record_q[l].length <= hold_length[l];
+        hold_record_q[l].length <= lock_table_i[l].hold_start;
+      end else if (hold_raw_q[l]) begin
+        hold_record_q[l].length <= split_difference(flag_stamp_q, hold_record_q[l].length);
       end
     end
   end
@@ -399,8 +394,11 @@ module sau_fairness
   logic   [  NumGroups-1:0]                group_any;
   logic   [  NumGroups-1:0]                group_first;
   event_t [  NumGroups-1:0]                group_event;
+  logic   [   NumItems-1:0]                raw;
   logic                                    any_pending;
   event_t                                  picked_event;
+  logic                                    picked_raw;
+  event_t                                  push_event;
   logic                                    push;
 
   assign pending_padded = PaddedItems'(pending_q);
@@ -448,6 +446,8 @@ module sau_fairness
 
   assign any_pending = |group_any;
   assign group_first = lowest_group(group_any);
+  assign raw         = {hold_raw_q, {NumReq{1'b0}}};
+  assign picked_raw  = |(picked & raw);
 
   always_comb begin
     picked_event = '0;
@@ -455,6 +455,15 @@ module sau_fairness
       if (group_first[g]) begin
         picked_event = picked_event | group_event[g];
       end
+    end
+  end
+
+  // A hold record picked in the cycle after its capture still holds the
+  // start of the hold.
+  always_comb begin
+    push_event = picked_event;
+    if (picked_raw) begin
+      push_event.length = flag_stamp_q - picked_event.length;
     end
   end
 
@@ -499,7 +508,7 @@ module sau_fairness
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      fifo_q[write_ptr_q] <= picked_event;
+      fifo_q[write_ptr_q] <= push_event;
     end
   end
 
@@ -541,6 +550,10 @@ module sau_fairness
   // Records
   assert property (@(posedge clk_i) disable iff (!rst_ni) (capture & pending_q) == '0)
   else $error("event record overwritten while pending");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (hold_raw_q & ~pending_q[NumItems-1:NumReq]) == '0)
+  else $error("hold record converted while not pending");
 
   // Starvation flag
   assert property (@(posedge clk_i) disable iff (!rst_ni) starve_o |-> $past(|flag))

@@ -850,6 +850,25 @@ module tb_fairness #(
     end
     quiet();
 
+    // A limit lowered after the wrap, below the stamp itself, flags a wait
+    // and a hold that both started before the wrap.
+    block_reset(32'hffff_fff0);
+    map_by_lock_number();
+    set_limits(100, 100);
+    idle(1);
+    start_wait(0, lock_of_class(0, 0), 21);
+    grant_lock(lock_of_class(0, 1), 1, 22);
+    x      = cycle - 1;
+    target = reset_cycle + int'(stamp_t'(32) - stamp_base);
+    run_to(target);
+    d_wait_limit[0] = 20;
+    d_hold_limit[0] = 20;
+    expect_starve_only_at(target + 2, target + 8, "wrap: lowered limit");
+    check(event_valid && !event_hold && event_length == word_t'(target + 1 - x),
+          "wrap: lowered limit, length at the flag");
+    grant_wait(0);
+    quiet();
+
     // Random traffic through the next wrap
     block_reset(32'hffff_fe00);
     map_by_lock_number();
