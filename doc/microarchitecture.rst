@@ -132,6 +132,7 @@ Port                Dir    Type                        Meaning
 ``grant_o``         out    ``sau_grant_t``             waiter granted, in the final loop step
 ``bcast_o``         out    ``sau_bcast_t``             registered broadcast, final step + 1
 ``rel_push_o``      out    ``sau_rel_push_t``          accepted release, in ``a + 1``
+``rel_drop_o``      out    ``sau_rel_push_t``          release overtaken by a force-advance, ``a + 1``
 ``wait_entry_i``    in     ``sau_wait_entry_t [N]``    waiter table at the start of the cycle
 ``cancel_rec_i``    in     ``sau_cancel_rec_t [N]``    canceled records at the start of the cycle
 ``wait_set_o``      out    ``sau_wait_set_t``          take that waits, in ``a + 1``
@@ -179,6 +180,7 @@ Port                Dir    Type                        Meaning
 ``rel_room_o``      out    ``[N]``                     queue room (section 5.4 of the specification)
 ``rel_cand_o``      out    ``sau_rel_cand_t [NB][N]``  oldest completion per bank, with its age
 ``rel_pop_i``       in     ``sau_rel_pop_t [NB]``      completion accepted, cycle ``a``
+``rel_drop_i``      in     ``sau_rel_push_t [NB]``     remove the requester's releases of this lock
 ``drain_req_o``     out    ``[N]``                     drain request
 ``drain_ack_i``     in     ``[N]``                     drain acknowledgment
 ==================  =====  ==========================  ==============================================
@@ -224,11 +226,14 @@ decoded in the setup phase and the register read in the access phase.
 ----------------
 
 ``sau_fairness`` takes ``stamp``, the waiter table, the lock tables of all
-banks in lock order and the class map and limits from ``sau_regs``. In cycle
-``c − 1`` it compares each wait and hold against its limit for cycle ``c``
-and registers the result. In ``c`` the result is qualified with the entry
-still being WAITING or HELD and not yet flagged, which sets ``starve_o`` for
-``c + 1`` and captures the event record. Records move into the event FIFO
+banks in lock order and the class map and limits from ``sau_regs``. Each
+wait entry counts its own length and is compared in cycle ``c − 1`` against
+the limits and registered. For holds, four registers hold ``stamp − limit``
+per class for cycle ``c``, formed in ``c − 1``, and each lock compares its
+hold start against the bound of its class in ``c``. The result is qualified
+with the entry still being WAITING or HELD and not yet flagged, which sets
+``starve_o`` for ``c + 1`` and captures the event record. A hold record
+takes the hold start and turns it into the length in the next cycle. Records move into the event FIFO
 one per cycle by a two-level priority pick. The FIFO head, the counters and
 the event-logged pulse go to ``sau_regs``.
 
