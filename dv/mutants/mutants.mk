@@ -4,7 +4,7 @@
 # ============================================================================
 
 # Units whose own tests pass; their rows of the table run in CI
-MUTANT_UNITS ?= mem_lane ingress doorbell lock_bank waiter drain resp fairness
+MUTANT_UNITS ?= mem_lane ingress doorbell lock_bank waiter drain resp fairness regs fabric_if
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS   := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
