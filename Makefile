@@ -19,7 +19,7 @@ all: lint test elab
 # What CI runs: every step, then one closing line over the steps
 ci:
 	@passed=0; failed=0; \
-	for step in lint elab test mutants; do \
+	for step in lint elab test mutants formal; do \
 	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "step $$step failed"; fi; \
 	done; \
@@ -51,7 +51,7 @@ elab-%:
 # ============================================================================
 # Tests
 # ============================================================================
-test: test-unit test-unit-vl test-top test-top-vl
+test: test-unit test-unit-vl test-top test-top-vl test-fab test-fab-vl
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNITS)))
 test-unit-vl: $(addprefix $(BUILD)/unit-vl/,$(addsuffix .pass,$(UNITS)))
