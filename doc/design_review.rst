@@ -178,11 +178,13 @@ run that covers it. A test named here is a top-level test of the testbench
        the release queue; the ticket check stays as a second guard.
      - ``stale_release``; lock-bank and drain unit tests; lock protocol model
    * - P-3
-     - A force-advance issued 256 hand-offs after its inspect matches a later
-       hold with the same serving value and revokes it.
+     - A force-advance executed after ``serving`` has moved 256 steps since
+       its inspect matches a later hold with the same serving value and
+       revokes it. Skipped tickets count, so a few hand-offs can be enough
+       at small ticket widths.
      - minor
-     - Not fixed in hardware: the specification requires the supervisor to
-       act within 256 hand-offs of its inspect.
+     - Not fixed in hardware: the specification bounds the window in serving
+       steps up to the command's execution.
      - lock protocol model (supervisor bounded as specified)
    * - P-4
      - A block-reset hold of drain requests shorter than the L2's late

@@ -718,9 +718,11 @@ While a command is offered, ``pready_o`` stays low.
 
 A force-advance gives no ordering for the old holder's writes, which may
 become visible after the next holder's. The expected serving value names a
-hold only up to the 8-bit wrap, so the supervisor must issue the
-force-advance before the lock has been handed over 256 more times since its
-inspect.
+hold only up to the 8-bit wrap, so the force-advance must execute before
+``serving`` of the lock has moved 256 more steps since the inspect, counting
+granted and skipped tickets alike. Because a command can wait behind the
+events ahead of it in its bank, the supervisor must leave a margin for that
+wait.
 
 11 Fairness monitor
 ===================

@@ -3,15 +3,17 @@
 -- ============================================================================
 --
 -- One lock per bank. The file as written is 3 requesters on 1 bank, so skip
--- chains and age order are full size. The second run of make model is 2
--- requesters on 2 banks without the supervisor, which covers back-to-back
+-- chains and age order are full size, with the supervisor writing some cycles
+-- after its inspect. make model runs it three ways: 3 requesters with the
+-- write in the cycle of the inspect, 2 requesters with the later write, and 2
+-- requesters on 2 banks without the supervisor. The last covers back-to-back
 -- requests to two banks, completions leaving the release queue out of order,
 -- and the shared wait entry and canceled record.
 --
 -- Left out, to keep each run under five minutes:
+--   The file as written (907,556 states, 109 s on a loaded machine).
 --   3 requesters on 2 banks (over 5.7 million states, not finished in 5 min),
---   and force-advance on 2 banks (1.3 million states, up to 204 s on a loaded
---   machine).
+--   and the supervisor on 2 banks (over 4 million states, stopped at 160 s).
 --   At most one outside event per cycle (a new port request, a requester reset
 --   edge, a drain acknowledgment or a supervisor write), so no two candidates
 --   of a bank ever have the same age and the requester tie-break is not
@@ -19,9 +21,13 @@
 --   Responses reach the core in the execute cycle. The fixed response latency
 --   and the upgrade of a waiting response to granted are checked in
 --   lock_protocol.m.
---   Inspect commands, block reset and data visibility are left to
---   lock_protocol.m. A force-advance carries the serving value of its write
---   cycle.
+--   Block reset and data visibility are left to lock_protocol.m. The
+--   supervisor reads the lock table directly for its inspect, between cycles
+--   and never during an advance, and writes the force-advance in that cycle
+--   (INSPECT_AT_WRITE) or a later one. An inspect not yet written when the
+--   window of TICKET_MOD - 1 serving steps closes is dropped. A command
+--   written in time that executes after the window closes is outside the
+--   supervisor's rule, so its hold is not checked.
 
 -- ----------------------------------------------------------------------------
 -- Sizes and rule options
@@ -37,6 +43,7 @@ const
   -- Parts of the protocol in this run
   WITH_RESET       : true;
   WITH_SUPERVISOR  : true;
+  INSPECT_AT_WRITE : false;
 
   -- A request executing in the first cycle of its requester's reset is
   -- discarded (false: it executes, as first read).
@@ -47,6 +54,15 @@ const
   -- An accepted release holds its queue slot from acceptance (false: the full
   -- check counts only entries already in the queue, as first read).
   RESERVE_AT_ACCEPT : true;
+  -- Force-advance of a RELEASING lock removes the owner's queued release
+  -- (false: the release stays queued, as first written).
+  FORCE_REMOVES_RELEASE : true;
+  -- Supervisor acts within its ticket window (false: at any time, as first
+  -- written).
+  SUPERVISOR_WINDOW     : true;
+  -- The window counts serving steps, skips included (false: it counts
+  -- hand-offs, one per advance that acts).
+  WINDOW_IN_STEPS       : true;
 
 type
   Req      : scalarset(REQ_COUNT);
@@ -59,6 +75,7 @@ type
   Steps    : 0..SKIP_BOUND;
   ListPos  : 0..2*REQ_COUNT;
   ListLen  : 0..2*REQ_COUNT+1;
+  Window   : 0..TICKET_MOD;
 
   -- lock table
   LockState : enum { FREE, HELD, RELEASING };
@@ -132,7 +149,8 @@ type
   ApbCommand : record
     lock    : Bank;
     value   : Ticket;
-    current : boolean;       -- the hold seen at the write has not ended
+    since   : Window;        -- ghost count since the inspect, 0 while the hold lasts
+    written : boolean;
   end;
 
   -- core view of one lock
@@ -325,6 +343,21 @@ begin
   release_q[r].fill := release_q[r].fill - 1;
 end;
 
+-- supervisor window, one count per serving step or per hand-off
+procedure WindowCount(b : Bank);
+begin
+  if !isundefined(apb.lock) then
+    if apb.lock = b then
+      if SUPERVISOR_WINDOW & !apb.written & apb.since = TICKET_MOD - 1 then
+        -- too late to act on this inspect
+        undefine apb;
+      elsif apb.since < TICKET_MOD then
+        apb.since := apb.since + 1;
+      end;
+    end;
+  end;
+end;
+
 function QueueFull(r : Req) : boolean;
 begin
   if RESERVE_AT_ACCEPT then
@@ -350,6 +383,7 @@ var old_wait    : WaitTable;
     final_step  : array [Bank] of boolean;
     enqueue     : array [Req] of array [Bank] of boolean;
     unreserve   : array [Req] of Fill;
+    overtaken   : array [Bank] of Req;
     completed   : array [Bank] of boolean;
     e           : Event;
     t           : Ticket;
@@ -398,6 +432,7 @@ begin
   for b : Bank do
     held[b] := false;
     final_step[b] := false;
+    undefine overtaken[b];
 
     -- --------------------------------------------------------------------
     -- execute stage (accepted last cycle)
@@ -494,28 +529,36 @@ begin
           else
             if !in_reset[e.req] then
               assert core[e.req][b].state = B_CANCEL_GRANTED "cancel refused without a grant";
-              Hold(e.req, b);
+              -- a force-advance may have revoked the grant meanwhile
+              core[e.req][b].state := B_HOLD;
+              undefine core[e.req][b].ticket;
             end;
           end;
 
         case OP_COMPLETION:
           if lock_table[b].state = RELEASING & lock_table[b].owner = e.req &
              lock_table[b].serving = e.ticket then
+            WindowCount(b);
             lock_table[b].serving := (lock_table[b].serving + 1) % TICKET_MOD;
             advance[b].active := true;
             advance[b].steps := 0;
           else
-            error "stale release completion";
+            -- retires with no effect
+            assert !FORCE_REMOVES_RELEASE "stale release completion";
           end;
 
         case OP_FORCE:
-          if lock_table[b].state = HELD & lock_table[b].serving = e.ticket &
-             apb.current then
-            -- revoke the holder
+          if lock_table[b].state != FREE & lock_table[b].serving = e.ticket then
+            assert apb.since = 0 | (SUPERVISOR_WINDOW & apb.since = TICKET_MOD)
+              "force-advance took a later hold than inspected";
             o := lock_table[b].owner;
-            if core[o][b].state = B_HOLD | core[o][b].state = B_CANCEL_GRANTED |
-               core[o][b].state = B_RELEASING then
-              core[o][b].revoked := true;
+            if lock_table[b].state = HELD then
+              if core[o][b].state = B_HOLD | core[o][b].state = B_CANCEL_GRANTED |
+                 core[o][b].state = B_RELEASING then
+                core[o][b].revoked := true;
+              end;
+            elsif FORCE_REMOVES_RELEASE then
+              overtaken[b] := o;
             end;
             undefine lock_table[b].owner;
             lock_table[b].serving := (lock_table[b].serving + 1) % TICKET_MOD;
@@ -524,13 +567,6 @@ begin
           end;
           undefine apb;
 
-        end;
-      end;
-
-      -- the hold seen by a pending force-advance ends
-      if advance[b].active & !isundefined(apb.lock) then
-        if apb.lock = b then
-          apb.current := false;
         end;
       end;
 
@@ -601,6 +637,9 @@ begin
           GhostPop(b);
         end;
         if !done then
+          if WINDOW_IN_STEPS then
+            WindowCount(b);
+          end;
           lock_table[b].serving := (t + 1) % TICKET_MOD;
         end;
       end;
@@ -725,6 +764,22 @@ begin
   -- ------------------------------------------------------------------------
   -- end of cycle: queue writes and new completion candidates
   -- ------------------------------------------------------------------------
+  for b : Bank do
+    if !isundefined(overtaken[b]) then
+      o := overtaken[b];
+      s := QUEUE_DEPTH;
+      for i : Slot do
+        if i < release_q[o].fill then
+          if release_q[o].entry[i].lock = b then
+            assert s = QUEUE_DEPTH "two queued releases of one lock";
+            s := i;
+          end;
+        end;
+      end;
+      assert s < QUEUE_DEPTH "releasing lock without a queued release";
+      QueueRemove(o, s);
+    end;
+  end;
   for r : Req do
     release_q[r].reserved := release_q[r].reserved - unreserve[r];
     for b : Bank do
@@ -755,6 +810,23 @@ begin
     end;
   end;
   for b : Bank do
+    if !isundefined(overtaken[b]) then
+      if CompletionSlot(overtaken[b], b) = QUEUE_DEPTH then
+        found := false;
+        for i : ListPos do
+          if i < ages[b].count then
+            if ages[b].entry[i].kind = SRC_COMPLETION &
+               ages[b].entry[i].req = overtaken[b] then
+              found := true;
+              p := i;
+            end;
+          end;
+        end;
+        if found then
+          ListRemove(b, p);
+        end;
+      end;
+    end;
     assert !completed[b] "second completion of one requester for one bank";
   end;
 end;
@@ -912,16 +984,36 @@ end;
 
 ruleset b : Bank do
 
-  -- the command names the serving value of its write cycle
-  rule "supervisor writes force-advance"
-    WITH_SUPERVISOR & isundefined(apb.lock) & lock_table[b].state = HELD
+  -- reads the table between cycles, so it takes no cycle of its own
+  rule "supervisor inspects"
+    WITH_SUPERVISOR & !INSPECT_AT_WRITE & isundefined(apb.lock) &
+    lock_table[b].state != FREE & !advance[b].active
   ==>
   begin
     apb.lock := b;
     apb.value := lock_table[b].serving;
-    apb.current := true;
+    apb.since := 0;
+    apb.written := false;
+  end;
+
+  rule "supervisor writes force-advance"
+    WITH_SUPERVISOR &
+    (isundefined(apb.lock) ->
+      (INSPECT_AT_WRITE & lock_table[b].state != FREE & !advance[b].active)) &
+    (!isundefined(apb.lock) -> (apb.lock = b & !apb.written))
+  ==>
+  begin
+    if isundefined(apb.lock) then
+      apb.lock := b;
+      apb.value := lock_table[b].serving;
+      apb.since := 0;
+      apb.written := false;
+    end;
     Clock(false);
-    ListAppendApb(b);
+    if !isundefined(apb.lock) then
+      apb.written := true;
+      ListAppendApb(b);
+    end;
   end;
 
 end;
@@ -1031,3 +1123,28 @@ cover "waiter in reset skipped"
 
 cover "three candidates in one bank"
   exists b : Bank do ages[b].count >= 3 end;
+
+-- force-advance about to execute on a RELEASING lock whose drain is under way
+cover "force-advance meets a covered release"
+  !WITH_SUPERVISOR | exists b : Bank do exists r : Req do exists i : Slot do
+    !isundefined(stage[b].op) & stage[b].op = OP_FORCE &
+    lock_table[b].state = RELEASING & lock_table[b].owner = r &
+    lock_table[b].serving = stage[b].ticket &
+    i < release_q[r].fill & release_q[r].entry[i].lock = b &
+    release_q[r].entry[i].state != Q_NEW
+  end end end;
+
+cover "force-advance overtakes an offered completion"
+  !WITH_SUPERVISOR | exists b : Bank do exists r : Req do exists i : Slot do
+    !isundefined(stage[b].op) & stage[b].op = OP_FORCE &
+    lock_table[b].state = RELEASING & lock_table[b].owner = r &
+    lock_table[b].serving = stage[b].ticket &
+    i < release_q[r].fill & release_q[r].entry[i].lock = b &
+    release_q[r].entry[i].state = Q_DONE
+  end end end;
+
+cover "force-advance executes late in its window"
+  !WITH_SUPERVISOR | INSPECT_AT_WRITE |
+  exists b : Bank do
+    !isundefined(stage[b].op) & stage[b].op = OP_FORCE & apb.since = TICKET_MOD - 1
+  end;

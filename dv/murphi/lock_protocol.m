@@ -24,8 +24,10 @@
 --   only hide a fault.
 --   Cycles are counted only in the window after a block reset.
 --   Writes made before a block reset, and the writes of a holder whose lock is
---   force-advanced, are dropped from the data check because the protocol
---   gives them no order.
+--   force-advanced (held or releasing), are dropped from the data check
+--   because the protocol gives them no order. Every other hand-off is checked.
+--   The supervisor is an environment that acts within TICKET_MOD - 1 serving
+--   steps of its inspect and otherwise drops the inspect.
 
 -- ----------------------------------------------------------------------------
 -- Sizes and rule options
@@ -44,10 +46,15 @@ const
   WITH_SUPERVISOR  : true;
   WITH_BLOCK_RESET : true;
 
-  -- Force-advance accepted while RELEASING (true as first written).
-  FORCE_RELEASING  : false;
-  -- Force-advance also matches the inspected hold (false as first written).
-  FORCE_HOLD_MATCH : true;
+  -- Force-advance of a RELEASING lock removes the owner's queued release
+  -- (false: the release stays queued, as first written).
+  FORCE_REMOVES_RELEASE : true;
+  -- Supervisor acts within its ticket window (false: at any time, as first
+  -- written).
+  SUPERVISOR_WINDOW     : true;
+  -- The window counts serving steps, skips included (false: it counts
+  -- hand-offs, one per advance that acts).
+  WINDOW_IN_STEPS       : true;
 
 type
   Req       : scalarset(REQ_COUNT);
@@ -61,6 +68,7 @@ type
   Length    : 0..REQ_COUNT;
   StaleLeft : 0..L2_BOUND;
   HoldLeft  : 0..RESET_HOLD;
+  Window    : 0..TICKET_MOD-1;
 
   -- lock table
   LockState : enum { FREE, HELD, RELEASING };
@@ -121,9 +129,9 @@ type
 
   -- supervisor inspect result
   Inspect : record
-    lock    : Lock;
-    value   : Ticket;
-    current : boolean;      -- the inspected hold has not ended
+    lock  : Lock;
+    value : Ticket;
+    since : Window;         -- ghost count since the inspect, 0 while the hold lasts
   end;
 
   -- ghost ticket order per lock, oldest first
@@ -317,22 +325,28 @@ begin
   end;
 end;
 
+-- supervisor window, one count per serving step or per hand-off
+procedure WindowCount(l : Lock);
+begin
+  if !isundefined(supervisor.lock) then
+    if supervisor.lock = l then
+      if supervisor.since < TICKET_MOD - 1 then
+        supervisor.since := supervisor.since + 1;
+      elsif SUPERVISOR_WINDOW then
+        -- too late to act on this inspect
+        undefine supervisor;
+      end;
+    end;
+  end;
+end;
+
 -- serving advance with its skip loop
 procedure Advance(l : Lock);
 var done : boolean;
     t    : Ticket;
     g    : GhostTicket;
 begin
-  -- the inspected hold ends
-  if !isundefined(supervisor.lock) then
-    if supervisor.lock = l then
-      if FORCE_HOLD_MATCH then
-        undefine supervisor;
-      else
-        supervisor.current := false;
-      end;
-    end;
-  end;
+  WindowCount(l);
   lock_table[l].serving := (lock_table[l].serving + 1) % TICKET_MOD;
   done := false;
   while !done do
@@ -381,6 +395,9 @@ begin
         end;
         assert done "ticket lost: serving reached a ticket nobody holds";
         GhostPop(l);
+        if WINDOW_IN_STEPS then
+          WindowCount(l);
+        end;
         lock_table[l].serving := (t + 1) % TICKET_MOD;
         done := false;
       end;
@@ -388,13 +405,13 @@ begin
   end;
 end;
 
--- A force-advance revokes the holder, whose writes lose their order. A holder
--- that has already released is still owed the drain of its writes.
+-- The old holder's writes lose their order, so they leave the data check.
 procedure Revoke(l : Lock);
-var o : Req;
+var o     : Req;
+    found : boolean;
+    s     : Slot;
 begin
   o := lock_table[l].owner;
-  -- a holder that already released is not revoked
   if lock_table[l].state = HELD then
     if core[o][l].state = C_CS | core[o][l].state = C_CANCEL_GRANTED then
       core[o][l].revoked := true;
@@ -403,9 +420,25 @@ begin
         core[o][l].revoked := true;
       end;
     end;
-    undefine pending[o][l];
-    memory[l] := LATEST;
+  elsif FORCE_REMOVES_RELEASE then
+    -- the overtaken release, covered or not
+    found := false;
+    for i : Slot do
+      if i < release_q[o].fill then
+        if release_q[o].entry[i].lock = l then
+          assert !found "two queued releases of one lock";
+          assert release_q[o].entry[i].ticket = lock_table[l].serving
+            "queued release does not match serving";
+          found := true;
+          s := i;
+        end;
+      end;
+    end;
+    assert found "releasing lock without a queued release";
+    QueueRemove(o, s);
   end;
+  undefine pending[o][l];
+  memory[l] := LATEST;
 end;
 
 -- ============================================================================
@@ -588,7 +621,7 @@ ruleset r : Req; l : Lock; s : Slot do
       Advance(l);
     else
       -- retires with no effect
-      assert FORCE_RELEASING "stale release completion";
+      assert !FORCE_REMOVES_RELEASE "stale release completion";
     end;
   end;
 
@@ -601,14 +634,12 @@ end;
 ruleset l : Lock do
 
   rule "supervisor inspects"
-    WITH_SUPERVISOR & isundefined(supervisor.lock) &
-    (lock_table[l].state = HELD |
-     (FORCE_RELEASING & lock_table[l].state = RELEASING))
+    WITH_SUPERVISOR & isundefined(supervisor.lock) & lock_table[l].state != FREE
   ==>
   begin
     supervisor.lock := l;
     supervisor.value := lock_table[l].serving;
-    supervisor.current := true;
+    supervisor.since := 0;
   end;
 
 end;
@@ -616,19 +647,18 @@ end;
 rule "force-advance"
   !isundefined(supervisor.lock)
 ==>
-var l : Lock;
+var command : Inspect;
+    l       : Lock;
 begin
-  l := supervisor.lock;
-  if (lock_table[l].state = HELD |
-      (FORCE_RELEASING & lock_table[l].state = RELEASING)) &
-     lock_table[l].serving = supervisor.value &
-     (supervisor.current | !FORCE_HOLD_MATCH) then
-    assert supervisor.current "force-advance took a later hold than inspected";
+  command := supervisor;
+  undefine supervisor;
+  l := command.lock;
+  if lock_table[l].state != FREE & lock_table[l].serving = command.value then
+    assert command.since = 0 "force-advance took a later hold than inspected";
     Revoke(l);
     undefine lock_table[l].owner;
     Advance(l);
   end;
-  undefine supervisor;
 end;
 
 -- ============================================================================
@@ -844,3 +874,19 @@ cover "revoked holder still in its critical section"
   !WITH_SUPERVISOR | exists r : Req do exists l : Lock do
     core[r][l].state = C_CS & core[r][l].revoked
   end end;
+
+-- force-advance about to act on a RELEASING lock whose drain is under way
+cover "force-advance meets a covered release"
+  !WITH_SUPERVISOR | exists r : Req do exists s : Slot do
+    !isundefined(supervisor.lock) &
+    lock_table[supervisor.lock].state = RELEASING &
+    lock_table[supervisor.lock].owner = r &
+    lock_table[supervisor.lock].serving = supervisor.value &
+    s < release_q[r].fill &
+    release_q[r].entry[s].lock = supervisor.lock &
+    release_q[r].entry[s].state != Q_NEW
+  end end;
+
+cover "supervisor at the end of its window"
+  !WITH_SUPERVISOR |
+  (!isundefined(supervisor.lock) & supervisor.since = TICKET_MOD - 1);

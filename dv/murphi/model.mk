@@ -13,25 +13,33 @@ MURPHI_CC      ?= cc
 MURPHI_CFLAGS  := -O2 -mcx16
 MURPHI_LIBS    := -lpthread
 MURPHI_TIMEOUT := 300
+MURPHI_EXTRA   ?=
 
 # ------------------------------------------------------------------------------
 # Checks: model file and constant overrides
 # ------------------------------------------------------------------------------
 
-MURPHI_CHECKS := protocol_one_lock protocol_two_locks pipe_one_bank pipe_two_banks
+MURPHI_CHECKS := protocol_one_lock protocol_two_locks pipe_one_bank pipe_late_write \
+                 pipe_two_banks
 
 protocol_one_lock_MODEL  := lock_protocol
 protocol_one_lock_SET    :=
 protocol_two_locks_MODEL := lock_protocol
 protocol_two_locks_SET   := LOCK_COUNT=2 WITH_SUPERVISOR=false WITH_BLOCK_RESET=false
 pipe_one_bank_MODEL      := lock_bank_pipe
-pipe_one_bank_SET        :=
+pipe_one_bank_SET        := INSPECT_AT_WRITE=true
+pipe_late_write_MODEL    := lock_bank_pipe
+pipe_late_write_SET      := REQ_COUNT=2
 pipe_two_banks_MODEL     := lock_bank_pipe
 pipe_two_banks_SET       := REQ_COUNT=2 BANK_COUNT=2 WITH_SUPERVISOR=false
 
 # ------------------------------------------------------------------------------
 # Rules
 # ------------------------------------------------------------------------------
+
+# MURPHI_EXTRA adds overrides to one check, for example to set a rule option
+# back and show its counterexample. It must not name a constant that the check
+# already sets.
 
 murphi_name  = $(word 1,$(subst =, ,$(1)))
 murphi_value = $(word 2,$(subst =, ,$(1)))
@@ -44,9 +52,9 @@ model-$(1): $(MURPHI_DIR)/$($(1)_MODEL).m
 	@command -v $(RUMUR) > /dev/null || \
 	  { echo "rumur not found (Debian package rumur, see make model-deps)"; exit 1; }
 	@mkdir -p $(MURPHI_BUILD)
-	sed -e '' $(foreach s,$($(1)_SET),-e 's/^\(  $(call murphi_name,$(s)) *: *\)[^;]*;/\1$(call murphi_value,$(s));/') \
+	sed -e '' $(foreach s,$($(1)_SET) $(MURPHI_EXTRA),-e 's/^\(  $(call murphi_name,$(s)) *: *\)[^;]*;/\1$(call murphi_value,$(s));/') \
 	  $$< > $(MURPHI_BUILD)/$(1).m
-	@for s in $($(1)_SET); do \
+	@for s in $($(1)_SET) $(MURPHI_EXTRA); do \
 	  grep -Eq "^  $$$${s%%=*} *: *$$$${s#*=};" $(MURPHI_BUILD)/$(1).m || \
 	    { echo "$(1): no constant for $$$$s"; exit 1; }; \
 	done

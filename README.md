@@ -93,6 +93,6 @@ top-level glue 134,139, ingress 74,386, lock banks 61,607, memory lanes
 | The fabric build is not synthesized | `make synth` covers the cluster build only |
 | Doorbell unit at 151,000 cells against the 115,000 of the design review | enable multiplexers on the compare registers and inverted flop outputs; a clock-gate wrapper would remove most of the multiplexers |
 | Line and branch coverage (90 %) is not measured | the Verilator coverage build and its exclusions are not written yet |
-| A force-advance more than 256 hand-offs after its inspect can revoke a later hold | the expected serving value wraps; the specification requires the supervisor to act within 256 hand-offs (design review P-3) |
+| A force-advance executed after `serving` has moved 256 steps since its inspect can revoke a later hold | the expected serving value wraps; the specification bounds the supervisor's window (design review P-3) |
 | The unit testbenches of the ingress, drain, response, doorbell, fairness and fabric interface units carry references written by the unit's own designer | only the top-level model and tests are independent of the RTL |
 | The Murphi models were run alongside the lock-bank RTL, not before it | both were written at the same time; the models' findings were settled in the specification and the RTL follows it |
