@@ -33,61 +33,47 @@ module sau_age_arb #(
   // ==========================================================================
   // Parameters
   // ==========================================================================
-  // The supervisor counts as requester NumReq
-  localparam int unsigned ReqW = $clog2(NumReq + 1);
   localparam int unsigned PayloadW = $bits(payload_t);
-  localparam int unsigned KeyW = 1 + AgeBits + ReqW + 1;
-  localparam int unsigned NodeW = KeyW + PayloadW;
   localparam int unsigned NumCand = 2 * NumReq + 1;
-  localparam int unsigned Levels = $clog2(NumCand);
-  localparam int unsigned Leaves = 1 << Levels;
-  localparam int unsigned CmdLeaf = 2 * NumReq;
+  localparam int unsigned CmdCand = 2 * NumReq;
 
   // ==========================================================================
-  // Candidate keys
+  // Candidates in tie-break order
   // ==========================================================================
-  // A key is {valid, age, inverted requester, completion}. Every valid key is
-  // unique, so the largest one names the winner. The payload rides below the
-  // key and leaves the root one multiplexer after the last comparison, which
-  // keeps the event off the grant decode.
-  function automatic logic [KeyW-1:0] make_key(logic valid, logic [AgeBits-1:0] age,
-                                               logic [ReqW-1:0] requester, logic completion);
-    return {valid, age, ~requester, completion};
-  endfunction
-
-  logic [Leaves-1:0][NodeW-1:0] leaf;
+  // Candidate 2r is the completion of requester r, 2r+1 its port head and
+  // the last one the supervisor command. At equal age the lower index wins,
+  // which is the order of lower requester first and completion before head.
+  logic [NumCand-1:0]               valid;
+  logic [NumCand-1:0][ AgeBits-1:0] age;
+  logic [NumCand-1:0][PayloadW-1:0] data;
 
   always_comb begin
-    leaf = '0;
     for (int unsigned r = 0; r < NumReq; r++) begin
-      leaf[r] = {make_key(head_valid_i[r], head_age_i[r], ReqW'(r), 1'b0), head_data_i[r]};
-      leaf[NumReq+r] = {
-        make_key(compl_valid_i[r], compl_age_i[r], ReqW'(r), 1'b1), compl_data_i[r]
-      };
+      valid[2*r]   = compl_valid_i[r];
+      age[2*r]     = compl_age_i[r];
+      data[2*r]    = compl_data_i[r];
+      valid[2*r+1] = head_valid_i[r];
+      age[2*r+1]   = head_age_i[r];
+      data[2*r+1]  = head_data_i[r];
     end
-    leaf[CmdLeaf] = {make_key(cmd_valid_i, cmd_age_i, ReqW'(NumReq), 1'b0), cmd_data_i};
+    valid[CmdCand] = cmd_valid_i;
+    age[CmdCand]   = cmd_age_i;
+    data[CmdCand]  = cmd_data_i;
   end
 
   // ==========================================================================
-  // Comparison tree
+  // Pairwise order
   // ==========================================================================
-  for (genvar level = 0; level <= Levels; level++) begin : g_level
-    localparam int unsigned Width = Leaves >> level;
+  // Ages are registers upstream, so every pair is compared while the head
+  // decode is still settling. The grant then waits on the valids only.
+  logic [NumCand-1:0][NumCand-1:0] beats;
 
-    logic [Width-1:0][NodeW-1:0] node;
-
-    if (level == 0) begin : g_leaf
-      assign node = leaf;
-    end else begin : g_node
-      for (genvar index = 0; index < Width; index++) begin : g_max
-        logic [NodeW-1:0] left;
-        logic [NodeW-1:0] right;
-        logic             take_left;
-
-        assign left        = g_level[level-1].node[2*index];
-        assign right       = g_level[level-1].node[2*index+1];
-        assign take_left   = left[NodeW-1-:KeyW] > right[NodeW-1-:KeyW];
-        assign node[index] = take_left ? left : right;
+  always_comb begin
+    beats = '0;
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      for (int unsigned j = i + 1; j < NumCand; j++) begin
+        beats[i][j] = age[i] >= age[j];
+        beats[j][i] = !beats[i][j];
       end
     end
   end
@@ -95,28 +81,59 @@ module sau_age_arb #(
   // ==========================================================================
   // Grants
   // ==========================================================================
-  logic [KeyW-1:0] win_key;
-  logic [ReqW-1:0] win_req;
-  logic            win_compl;
-  logic            accept;
+  // Reductions are written on whole vectors, so synthesis builds balanced
+  // trees instead of chains in loop order.
+  logic [NumCand-1:0][NumCand-1:0] clear;
+  logic [NumCand-1:0]              grant;
 
-  assign win_key   = g_level[Levels].node[0][NodeW-1-:KeyW];
-  assign win_req   = ~win_key[ReqW:1];
-  assign win_compl = win_key[0];
-  assign accept    = win_key[KeyW-1] && !busy_i;
+  always_comb begin
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      for (int unsigned j = 0; j < NumCand; j++) begin
+        clear[i][j] = (i == j) || !valid[j] || beats[i][j];
+      end
+      grant[i] = valid[i] && (&clear[i]) && !busy_i;
+    end
+  end
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
-      head_grant_o[r]  = accept && (win_req == ReqW'(r)) && !win_compl;
-      compl_grant_o[r] = accept && (win_req == ReqW'(r)) && win_compl;
+      compl_grant_o[r] = grant[2*r];
+      head_grant_o[r]  = grant[2*r+1];
     end
-    cmd_grant_o = accept && (win_req == ReqW'(NumReq));
+    cmd_grant_o = grant[CmdCand];
   end
 
-  assign win_valid_o = accept;
-  assign win_req_o   = cmd_grant_o ? '0 : IdW'(win_req);
-  assign win_compl_o = win_compl;
-  assign win_data_o  = g_level[Levels].node[0][PayloadW-1:0];
+  // ==========================================================================
+  // Winner
+  // ==========================================================================
+  logic [PayloadW-1:0][NumCand-1:0] data_column;
+  logic [     IdW-1:0][ NumReq-1:0] req_column;
+  logic [  NumReq-1:0]              req_grant;
+  logic [PayloadW-1:0]              win_bits;
+  logic [     IdW-1:0]              win_req;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      req_grant[r] = grant[2*r] || grant[2*r+1];
+    end
+    for (int unsigned k = 0; k < PayloadW; k++) begin
+      for (int unsigned i = 0; i < NumCand; i++) begin
+        data_column[k][i] = data[i][k] && grant[i];
+      end
+      win_bits[k] = |data_column[k];
+    end
+    for (int unsigned k = 0; k < IdW; k++) begin
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        req_column[k][r] = r[k] && req_grant[r];
+      end
+      win_req[k] = |req_column[k];
+    end
+  end
+
+  assign win_valid_o = (|valid) && !busy_i;
+  assign win_req_o   = win_req;
+  assign win_compl_o = |compl_grant_o;
+  assign win_data_o  = payload_t'(win_bits);
 
   // ==========================================================================
   // Assertions
@@ -127,36 +144,38 @@ module sau_age_arb #(
 
   default disable iff (!rst_ni);
 
-  logic [NumCand-1:0] grants;
-  logic [NumCand-1:0] valids;
-
-  assign grants = {cmd_grant_o, compl_grant_o, head_grant_o};
-  assign valids = {cmd_valid_i, compl_valid_i, head_valid_i};
-
-  assert property ($onehot0(grants))
-  else $error("lock-bank grant not one-hot");
-
-  assert property ((grants & ~valids) == '0)
-  else $error("lock-bank grant without candidate");
-
-  assert property (busy_i |-> grants == '0)
-  else $error("grant to a busy lock bank");
-
-  assert property (!busy_i && valids != '0 |-> grants != '0)
-  else $error("idle lock bank left a candidate waiting");
-
   logic [AgeBits-1:0] win_age;
 
-  assign win_age = win_key[KeyW-2-:AgeBits];
+  always_comb begin
+    win_age = '0;
+    for (int unsigned i = 0; i < NumCand; i++) begin
+      win_age |= age[i] & {AgeBits{grant[i]}};
+    end
+  end
 
-  assert property (accept && cmd_valid_i |-> cmd_age_i <= win_age)
+  assert property ($onehot0(grant))
+  else $error("lock-bank grant not one-hot");
+
+  assert property ((grant & ~valid) == '0)
+  else $error("lock-bank grant without candidate");
+
+  assert property (busy_i |-> grant == '0)
+  else $error("grant to a busy lock bank");
+
+  assert property (!busy_i && valid != '0 |-> grant != '0)
+  else $error("idle lock bank left a candidate waiting");
+
+  assert property (win_valid_o == (grant != '0))
+  else $error("winner valid without a grant");
+
+  assert property (win_valid_o && cmd_valid_i |-> cmd_age_i <= win_age)
   else $error("grant ahead of an older supervisor command");
 
   for (genvar r = 0; r < NumReq; r++) begin : g_order
-    assert property (accept && head_valid_i[r] |-> head_age_i[r] <= win_age)
+    assert property (win_valid_o && head_valid_i[r] |-> head_age_i[r] <= win_age)
     else $error("grant ahead of an older port head");
 
-    assert property (accept && compl_valid_i[r] |-> compl_age_i[r] <= win_age)
+    assert property (win_valid_o && compl_valid_i[r] |-> compl_age_i[r] <= win_age)
     else $error("grant ahead of an older completion");
 
     assert property (head_grant_o[r] && compl_valid_i[r] |-> head_age_i[r] > compl_age_i[r])

@@ -127,19 +127,33 @@ module sau_drain
     logic          [   Depth-1:0][ AgeW-1:0] age_q;
     // older_q[i][j] is set when entry j went in before entry i.
     logic          [   Depth-1:0][Depth-1:0] older_q;
-    // Next cycle's offer is chosen here, so the bank arbiters start from
-    // a register.
-    sau_rel_cand_t [NumBanks-1:0]            cand_q;
+    // Both offers for the next cycle are registered along with the pop that
+    // picks one, so a pop ends at a flop and the arbiters see one mux.
+    sau_rel_cand_t [NumBanks-1:0]            cand_stay_q;
+    sau_rel_cand_t [NumBanks-1:0]            cand_popped_q;
+    logic          [NumBanks-1:0]            pop_bank_q;
+    logic          [   Depth-1:0]            pop_hit_q;
     logic                                    accept_q;
     logic                                    drain_q;
+
+    // State as of this cycle, with last cycle's pop applied
+    logic          [   Depth-1:0]            valid_now;
+    logic          [   Depth-1:0]            covered_now;
+    logic          [   Depth-1:0]            done_now;
+    sau_rel_cand_t [NumBanks-1:0]            cand_now;
 
     logic          [   Depth-1:0]            valid_d;
     logic          [   Depth-1:0]            covered_d;
     logic          [   Depth-1:0]            done_d;
     logic          [   Depth-1:0][ AgeW-1:0] age_d;
     logic          [   Depth-1:0][Depth-1:0] older_d;
-    sau_rel_cand_t [NumBanks-1:0]            cand_d;
+    sau_rel_cand_t [NumBanks-1:0]            cand_stay_d;
+    sau_rel_cand_t [NumBanks-1:0]            cand_popped_d;
     logic                                    drain_d;
+
+    assign valid_now   = valid_q & ~pop_hit_q;
+    assign covered_now = covered_q & ~pop_hit_q;
+    assign done_now    = done_q & ~pop_hit_q;
 
     // ------------------------------------------------------------------------
     // Push
@@ -167,8 +181,8 @@ module sau_drain
       logic taken;
       taken = 1'b0;
       for (int unsigned i = 0; i < Depth; i++) begin
-        free_slot[i] = !valid_q[i] && !taken;
-        taken        = taken || !valid_q[i];
+        free_slot[i] = !valid_now[i] && !taken;
+        taken        = taken || !valid_now[i];
       end
     end
 
@@ -180,15 +194,20 @@ module sau_drain
     logic [NumBanks-1:0] pop_bank;
     logic [   Depth-1:0] pop_hit;
 
+    // A pop always takes the slot its bank is offered, so the slot comes from
+    // the offer here rather than from the winner's payload, which arrives
+    // later. The assertions check that the two agree.
+    logic [Depth-1:0][NumBanks-1:0] pop_slot;
+
     always_comb begin
-      pop_hit = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         pop_bank[b] = rel_pop_i[b].valid && (rel_pop_i[b].req_id == ReqIdW'(r));
         for (int unsigned i = 0; i < Depth; i++) begin
-          if (pop_bank[b] && (rel_pop_i[b].slot == SlotW'(i))) begin
-            pop_hit[i] = 1'b1;
-          end
+          pop_slot[i][b] = pop_bank[b] && cand_now[b].valid && (cand_now[b].slot == SlotW'(i));
         end
+      end
+      for (int unsigned i = 0; i < Depth; i++) begin
+        pop_hit[i] = |pop_slot[i];
       end
     end
 
@@ -204,7 +223,7 @@ module sau_drain
           if (rel_drop_i[b].valid
               && (rel_drop_i[b].req_id == ReqIdW'(r))
               && (entry_q[i].lock == rel_drop_i[b].lock)) begin
-            drop_hit[i] = valid_q[i];
+            drop_hit[i] = valid_now[i];
           end
         end
       end
@@ -219,24 +238,25 @@ module sau_drain
     logic rise;
 
     assign ack_taken = drain_q && drain_ack_i[r];
-    assign rise      = !drain_q && !drain_ack_i[r] && quiet_done && |(valid_q & ~covered_q);
+    assign rise      = !drain_q && !drain_ack_i[r] && quiet_done && |(valid_now & ~covered_now);
     assign drain_d   = rise || (drain_q && !ack_taken);
 
     // ------------------------------------------------------------------------
     // Entry update
     // ------------------------------------------------------------------------
     // A rise covers every entry present now, and an acknowledgment completes
-    // every covered one. A written slot starts neither covered nor done.
-    assign valid_d   = (valid_q & ~pop_hit & ~drop_hit) | write;
-    assign covered_d = valid_d & ~write & (rise ? valid_q : covered_q);
-    assign done_d    = valid_d & ~write & (ack_taken ? covered_q : done_q);
+    // every covered one. A written slot starts neither covered nor done. This
+    // cycle's pop is left out here and applied through pop_hit_q.
+    assign valid_d   = (valid_now & ~drop_hit) | write;
+    assign covered_d = valid_d & ~write & (rise ? valid_now : covered_now);
+    assign done_d    = valid_d & ~write & (ack_taken ? covered_now : done_now);
 
     for (genvar i = 0; i < Depth; i++) begin : g_entry
-      assign age_d[i] = !(valid_q[i] && done_q[i]) ? '0
+      assign age_d[i] = !(valid_now[i] && done_now[i]) ? '0
                       : (age_q[i] == AgeMax)         ? AgeMax
                       :                                age_q[i] + AgeW'(1);
 
-      assign older_d[i] = write[i] ? valid_q : (older_q[i] & ~write);
+      assign older_d[i] = write[i] ? valid_now : (older_q[i] & ~write);
     end
 
     // ------------------------------------------------------------------------
@@ -244,27 +264,25 @@ module sau_drain
     // ------------------------------------------------------------------------
     // Entries done next cycle unless popped. A pop can only take the entry
     // that its bank is offered now, so both outcomes are built ahead and the
-    // pop only selects between them, which keeps it off the ingress loop.
+    // registered pop selects between them in the next cycle.
     logic [Depth-1:0] kept;
 
-    assign kept = valid_q & ~drop_hit & (ack_taken ? covered_q : done_q);
+    assign kept = valid_now & ~drop_hit & (ack_taken ? covered_now : done_now);
 
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-      logic          [Depth-1:0] on_this_bank;
-      logic          [Depth-1:0] offered;
-      sau_rel_cand_t             cand_stay;
-      sau_rel_cand_t             cand_popped;
+      logic [Depth-1:0] on_this_bank;
+      logic [Depth-1:0] offered;
 
       for (genvar i = 0; i < Depth; i++) begin : g_on_bank
         assign on_this_bank[i] = on_bank(entry_q[i].lock, LockIdW'(b));
-        assign offered[i]      = cand_q[b].valid && (cand_q[b].slot == SlotW'(i));
+        assign offered[i]      = cand_now[b].valid && (cand_now[b].slot == SlotW'(i));
       end
 
-      assign cand_stay   = oldest(kept & on_this_bank, older_q, age_d, entry_q);
-      assign cand_popped = oldest(kept & on_this_bank & ~offered, older_q, age_d, entry_q);
-      assign cand_d[b]   = pop_bank[b] ? cand_popped : cand_stay;
+      assign cand_stay_d[b]   = oldest(kept & on_this_bank, older_q, age_d, entry_q);
+      assign cand_popped_d[b] = oldest(kept & on_this_bank & ~offered, older_q, age_d, entry_q);
+      assign cand_now[b]      = pop_bank_q[b] ? cand_popped_q[b] : cand_stay_q[b];
 
-      assign rel_cand_o[b][r] = cand_q[b];
+      assign rel_cand_o[b][r] = cand_now[b];
     end
 
     // ------------------------------------------------------------------------
@@ -272,23 +290,29 @@ module sau_drain
     // ------------------------------------------------------------------------
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q   <= '0;
-        covered_q <= '0;
-        done_q    <= '0;
-        age_q     <= '0;
-        older_q   <= '0;
-        cand_q    <= '0;
-        accept_q  <= 1'b0;
-        drain_q   <= 1'b0;
+        valid_q       <= '0;
+        covered_q     <= '0;
+        done_q        <= '0;
+        age_q         <= '0;
+        older_q       <= '0;
+        cand_stay_q   <= '0;
+        cand_popped_q <= '0;
+        pop_bank_q    <= '0;
+        pop_hit_q     <= '0;
+        accept_q      <= 1'b0;
+        drain_q       <= 1'b0;
       end else begin
-        valid_q   <= valid_d;
-        covered_q <= covered_d;
-        done_q    <= done_d;
-        age_q     <= age_d;
-        older_q   <= older_d;
-        cand_q    <= cand_d;
-        accept_q  <= rel_accept_i[r];
-        drain_q   <= drain_d;
+        valid_q       <= valid_d;
+        covered_q     <= covered_d;
+        done_q        <= done_d;
+        age_q         <= age_d;
+        older_q       <= older_d;
+        cand_stay_q   <= cand_stay_d;
+        cand_popped_q <= cand_popped_d;
+        pop_bank_q    <= pop_bank;
+        pop_hit_q     <= pop_hit;
+        accept_q      <= rel_accept_i[r];
+        drain_q       <= drain_d;
       end
     end
 
@@ -310,7 +334,7 @@ module sau_drain
     always_comb begin
       used = CountW'(accept_q);
       for (int unsigned i = 0; i < Depth; i++) begin
-        used = used + CountW'(valid_q[i]);
+        used = used + CountW'(valid_now[i]);
       end
     end
 
@@ -343,27 +367,27 @@ module sau_drain
 
   for (genvar r = 0; r < NumReq; r++) begin : g_req_check
     assign bad_push[r] = !$onehot0(g_req[r].push_hit);
-    assign bad_push_full[r] = g_req[r].push_valid && (&g_req[r].valid_q);
+    assign bad_push_full[r] = g_req[r].push_valid && (&g_req[r].valid_now);
     assign bad_push_unasked[r] = g_req[r].push_valid && !g_req[r].accept_q;
     assign bad_room[r] = (rel_accept_i[r] && !rel_room_o[r]) || (g_req[r].used > CountW'(Depth));
-    assign bad_pop[r] = |(g_req[r].pop_hit & ~(g_req[r].valid_q & g_req[r].done_q));
-    assign bad_flags[r]        = |(g_req[r].covered_q & ~g_req[r].valid_q)
-                              || |(g_req[r].done_q & ~g_req[r].covered_q);
+    assign bad_pop[r] = |(g_req[r].pop_hit & ~(g_req[r].valid_now & g_req[r].done_now));
+    assign bad_flags[r]        = |(g_req[r].covered_now & ~g_req[r].valid_now)
+                              || |(g_req[r].done_now & ~g_req[r].covered_now);
     assign bad_drain_high[r]   = g_req[r].drain_q
                               && (!quiet_done
-                                  || (!(|(g_req[r].covered_q & ~g_req[r].done_q))
+                                  || (!(|(g_req[r].covered_now & ~g_req[r].done_now))
                                       && !drop_seen_q[r]));
-    assign bad_drain_low[r] = !g_req[r].drain_q && |(g_req[r].covered_q & ~g_req[r].done_q);
+    assign bad_drain_low[r] = !g_req[r].drain_q && |(g_req[r].covered_now & ~g_req[r].done_now);
     // Offer registers match the oldest completion of the entries
     always_comb begin
       bad_offer[r] = 1'b0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         logic [Depth-1:0] match;
         for (int unsigned i = 0; i < Depth; i++) begin
-          match[i] = g_req[r].valid_q[i] && g_req[r].done_q[i]
+          match[i] = g_req[r].valid_now[i] && g_req[r].done_now[i]
                   && on_bank(g_req[r].entry_q[i].lock, LockIdW'(b));
         end
-        if (g_req[r].cand_q[b] != oldest(match, g_req[r].older_q, g_req[r].age_q,
+        if (g_req[r].cand_now[b] != oldest(match, g_req[r].older_q, g_req[r].age_q,
                                           g_req[r].entry_q)) begin
           bad_offer[r] = 1'b1;
         end
@@ -389,14 +413,14 @@ module sau_drain
       bad_cover_order[r] = 1'b0;
       for (int unsigned i = 0; i < Depth; i++) begin
         for (int unsigned j = 0; j < Depth; j++) begin
-          if (i != j && g_req[r].valid_q[i] && g_req[r].valid_q[j]) begin
+          if (i != j && g_req[r].valid_now[i] && g_req[r].valid_now[j]) begin
             if (g_req[r].older_q[i][j] == g_req[r].older_q[j][i]) begin
               bad_order[r] = 1'b1;
             end
-            if (g_req[r].older_q[i][j] && g_req[r].covered_q[i] && !g_req[r].covered_q[j]) begin
+            if (g_req[r].older_q[i][j] && g_req[r].covered_now[i] && !g_req[r].covered_now[j]) begin
               bad_cover_order[r] = 1'b1;
             end
-            if (g_req[r].older_q[i][j] && g_req[r].done_q[i] && g_req[r].done_q[j]
+            if (g_req[r].older_q[i][j] && g_req[r].done_now[i] && g_req[r].done_now[j]
                 && (g_req[r].age_q[j] < g_req[r].age_q[i])) begin
               bad_age_order[r] = 1'b1;
             end

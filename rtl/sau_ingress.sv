@@ -320,18 +320,29 @@ module sau_ingress
   // ==========================================================================
   // Pops
   // ==========================================================================
-  logic [NumReq-1:0] lock_accept;
+  // Every acceptance of a port is gathered into one vector and reduced at
+  // once, which keeps the pop a balanced tree.
+  localparam int unsigned NumAccepts = NumLanes + NumBanks + 2;
+
+  logic [NumReq-1:0][  NumBanks-1:0] bank_accepts;
+  logic [NumReq-1:0][NumAccepts-1:0] port_accepts;
+  logic [NumReq-1:0]                 lock_accept;
 
   always_comb begin
-    lock_accept = '0;
-    pop         = err_accept | db_grant;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      lock_accept |= head_grant[b];
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        bank_accepts[r][b]          = head_grant[b][r];
+        port_accepts[r][NumLanes+b] = head_grant[b][r];
+      end
+      for (int unsigned k = 0; k < NumLanes; k++) begin
+        port_accepts[r][k] = lane_grant[k][r];
+      end
+      port_accepts[r][NumLanes+NumBanks]   = db_grant[r];
+      port_accepts[r][NumLanes+NumBanks+1] = err_accept[r];
+
+      lock_accept[r] = |bank_accepts[r];
+      pop[r]         = |port_accepts[r];
     end
-    for (int unsigned k = 0; k < NumLanes; k++) begin
-      pop |= lane_grant[k];
-    end
-    pop |= lock_accept;
   end
 
   assign rel_accept_o = lock_accept & is_release;

@@ -167,15 +167,26 @@ module sau_port_queue
   // ==========================================================================
   // Head
   // ==========================================================================
-  entry_t head;
+  // The head is a copy of the entry at the read pointer, kept in its own
+  // register so the arbiters start from a flop rather than the storage mux.
+  // Both next heads are built ahead and the late pop only selects one.
+  entry_t head_q;
+  entry_t head_stay;
+  entry_t head_popped;
 
-  assign head          = entry_q[read_ptr_q];
+  assign head_stay   = (count_q == '0) ? entry_in : head_q;
+  assign head_popped = (count_q > CountW'(1)) ? entry_q[next_ptr(read_ptr_q)] : entry_in;
+
+  always_ff @(posedge clk_i) begin
+    head_q <= pop_i ? head_popped : head_stay;
+  end
+
   assign head_valid_o  = stored && !in_reset_i;
-  assign head_req_o    = head.req;
-  assign head_target_o = head.target;
-  assign head_lane_o   = head.lane;
-  assign head_bank_o   = head.bank;
-  assign head_status_o = head.status;
+  assign head_req_o    = head_q.req;
+  assign head_target_o = head_q.target;
+  assign head_lane_o   = head_q.lane;
+  assign head_bank_o   = head_q.bank;
+  assign head_status_o = head_q.status;
 
   // ==========================================================================
   // Head age
@@ -221,6 +232,9 @@ module sau_port_queue
 
   assert property (in_reset_i |=> count_q == '0)
   else $error("queue not flushed by reset");
+
+  assert property (stored |-> head_q == entry_q[read_ptr_q])
+  else $error("head register differs from the entry at the read pointer");
 
   assert property (pop_i || !stored |=> age_q == '0)
   else $error("new head does not start at age zero");
