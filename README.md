@@ -76,19 +76,19 @@ each step are listed in tools/README.rst.
 | Starvation flag after the limit is exceeded | next cycle | next cycle | `make test` (`fairness_basic`, fairness unit test) |
 | Lock invariants at 4 requesters, 4 locks, 4-bit tickets | proved | proved unbounded (k-induction, k = 3) | `make formal` |
 | Planted test bugs caught | 30, at most 2 waived | 29 caught, 1 proved equivalent | `make mutants` |
-| Worst setup slack at 2.222 ns, slow corner, netlist before repair | no negative slack | −356 ps (ingress arbitration loop) | `make synth` |
-| Worst setup slack, synthesis's estimate of the layout | no negative slack | +33 ps | `make synth` |
-| Cells, full cluster build | none given | 521,640 (82,776 µm²) | `make synth` |
+| Worst setup slack at 2.222 ns, slow corner, netlist before repair | no negative slack | −322 ps (fairness class-event counters); ingress arbitration loop −11 ps | `make synth` |
+| Worst setup slack, synthesis's estimate of the layout | no negative slack | +28 ps | `make synth` |
+| Cells, full cluster build | none given | 549,165 (88,136 µm²) | `make synth` |
 
-The cell count of `make synth` by unit: doorbells 151,130, fairness monitor and
-top-level glue 134,139, ingress 74,386, lock banks 61,607, memory lanes
-28,939, drain 38,068, response 22,488, waiter 6,661, registers 3,716, time base 506.
+The cell count of `make synth` by unit: doorbells 151,074, fairness monitor and
+top-level glue 134,139, ingress 105,040, lock banks 61,618, drain 51,941, memory
+lanes 28,931, response 22,491, waiter 6,660, registers 3,764, time base 506.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Setup slack of −356 ps before repair on the ingress arbitration loop | the age arbitration of 41 candidates and the pop that follows it in the same cycle; synthesis's layout estimate meets the clock, but the netlist figure is the one that counts until layout has run |
+| Setup slack of −322 ps before repair in the fairness monitor's class-event counters, and −11 ps on the ingress arbitration loop into the drain | two RTL attempts each; the loop went from −356 ps to −11 ps, and the rest needs a one-hot requester in the completion pop; the counters add several flags of one cycle; synthesis's layout estimate meets the clock (+28 ps), but the netlist figure counts until layout has run |
 | `make pnr`, equivalence of the routed netlist and the gate-level test from X are not built | release sign-off; the block is far above 40,000 cells and needs the reduced-size layout set-up |
 | The fabric build is not synthesized | `make synth` covers the cluster build only |
 | Doorbell unit at 151,000 cells against the 115,000 of the design review | enable multiplexers on the compare registers and inverted flop outputs; a clock-gate wrapper would remove most of the multiplexers |
