@@ -80,9 +80,9 @@ each step are listed in tools/README.rst.
 | Worst setup slack, synthesis's estimate of the layout | no negative slack | +28 ps | `make synth` |
 | Cells, full cluster build | none given | 549,165 (88,136 µm²) | `make synth` |
 
-The cell count of `make synth` by unit: doorbells 151,074, fairness monitor and
-top-level glue 134,139, ingress 105,040, lock banks 61,618, drain 51,941, memory
-lanes 28,931, response 22,491, waiter 6,660, registers 3,764, time base 506.
+The cell count of `make synth` by unit: doorbells 150,536, fairness monitor and
+top-level glue 134,811, ingress 105,228, lock banks 61,802, drain 35,383, memory
+lanes 27,866, response 22,485, waiter 6,856, registers 3,727, time base 471.
 
 ## Known issues
 
