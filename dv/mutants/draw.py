@@ -85,7 +85,9 @@ def main():
 
     table = pathlib.Path(__file__).with_name("mutants.tsv")
     existing = table.read_text().splitlines() if table.exists() else []
-    next_id = len([r for r in existing if r and not r.startswith("#")]) + 1
+    # Rows whose line is gone leave the table, so number after the highest
+    next_id = max([int(r.split("\t")[0][1:]) for r in existing
+                   if r and not r.startswith("#")] or [0]) + 1
 
     pool = []
     for name in args.files:

@@ -91,7 +91,7 @@ lanes 27,866, response 22,485, waiter 6,856, registers 3,727, time base 471.
 | Setup slack of −322 ps before repair in the fairness monitor's class-event counters, and −11 ps on the ingress arbitration loop into the drain | two RTL attempts each; the loop went from −356 ps to −11 ps, and the rest needs a one-hot requester in the completion pop; the counters add several flags of one cycle; synthesis's layout estimate meets the clock (+28 ps), but the netlist figure counts until layout has run |
 | `make pnr`, equivalence of the routed netlist and the gate-level test from X are not built | release sign-off; the block is far above 40,000 cells and needs the reduced-size layout set-up |
 | The fabric build is not synthesized | `make synth` covers the cluster build only |
-| Doorbell unit at 151,000 cells against the 115,000 of the design review | enable multiplexers on the compare registers and inverted flop outputs; a clock-gate wrapper would remove most of the multiplexers |
+| Doorbell unit at 150,536 cells against the 115,000 of the design review | enable multiplexers on the compare registers and inverted flop outputs; a clock-gate wrapper would remove most of the multiplexers |
 | Line and branch coverage (90 %) is not measured | the Verilator coverage build and its exclusions are not written yet |
 | A force-advance executed after `serving` has moved 256 steps since its inspect can revoke a later hold | the expected serving value wraps; the specification bounds the supervisor's window (design review P-3) |
 | The unit testbenches of the ingress, drain, response, doorbell, fairness and fabric interface units carry references written by the unit's own designer | only the top-level model and tests are independent of the RTL |
