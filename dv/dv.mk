@@ -60,7 +60,8 @@ test-top:
 # ============================================================================
 # Verilator
 # ============================================================================
-$(TOP_VL_BIN): $(TOP_FILES) $(wildcard rtl/*.sv rtl/*.f rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh)
+$(TOP_VL_BIN): $(TOP_FILES) $(wildcard rtl/*.sv rtl/*.f rtl/asap7/*.sv dv/formal/sau_lock_props.sv \
+                            dv/formal/sau_lock_bind.sv dv/tb/*.sv dv/tb/*.svh)
 	@mkdir -p $(TOP_VL_DIR)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --top-module tb_cluster \
 	  -f $(TOP_FILES) -Mdir $(TOP_VL_DIR)/tb_cluster -o vtb -j $(TOP_JOBS) \

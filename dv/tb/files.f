@@ -2,6 +2,8 @@
 +incdir+dv/tb
 -f rtl/sau_cluster.f
 rtl/asap7/fakeregfile_128x64.sv
+dv/formal/sau_lock_props.sv
+dv/formal/sau_lock_bind.sv
 dv/tb/sau_tb_types_pkg.sv
 dv/tb/sau_ref_model_pkg.sv
 dv/tb/sau_cluster_if.sv

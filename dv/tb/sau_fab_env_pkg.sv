@@ -256,7 +256,7 @@ package sau_fab_env_pkg;
       expected = model.predict(in);
       compared_cycles++;
 
-      if (enabled[GRP_READY] && !(in.rst_n === 1'b1 && model.ready_free()))
+      if (enabled[GRP_READY])
         compare_bit(cycle, "fab_req_ready_o", expected.req_ready, out.req_ready);
       if (enabled[GRP_CHANNEL]) compare_channel(cycle, in, out, expected);
 
@@ -2197,16 +2197,10 @@ package sau_fab_env_pkg;
       env.master.hold_off = 0;
       env.master.injected.put(at_release);
       env.wait_item(at_release);
-      if (env.present_in_first && at_release.hs_cycle == env.resets.release_cycle) begin
-        check(at_release.discarded,
-              $sformatf("cycle %0d: request taken in the first cycle %0d after the block reset not discarded",
-                        env.cycle, env.resets.release_cycle));
-      end else begin
-        check(at_release.hs_cycle == env.resets.release_cycle + 1,
-              $sformatf("cycle %0d: request after the block reset taken in %0d, expected %0d",
-                        env.cycle, at_release.hs_cycle, env.resets.release_cycle + 1));
-        check_prompt(at_release, "request after the block reset");
-      end
+      check(!at_release.discarded && at_release.hs_cycle == env.resets.release_cycle + 1,
+            $sformatf("cycle %0d: request after the block reset taken in %0d, expected %0d",
+                      env.cycle, at_release.hs_cycle, env.resets.release_cycle + 1));
+      check_prompt(at_release, "request after the block reset");
       env.present_in_first = 0;
       env.wait_cycles(30);
       env.quiesce();

@@ -158,6 +158,14 @@ package sau_fab_model_pkg;
     logic [63:0] cmp;
   } mem_exec_t;
 
+  // Word as it stood before a write still in flight
+  typedef struct {
+    int        word;
+    bit [63:0] value;
+    bit [1:0]  known;
+    longint    written;
+  } mem_undo_t;
+
   // Lock-bank event until its execute or check cycle
   typedef struct {
     bit         valid;
@@ -189,6 +197,7 @@ package sau_fab_model_pkg;
     int             lock;
     int             ticket;
     release_state_e state;
+    bit             dropped;
     longint         since;
     longint         id;
   } release_entry_t;
@@ -240,6 +249,7 @@ package sau_fab_model_pkg;
     protected bit [63:0] mem       [WordCount];
     protected bit [1:0]  mem_known [WordCount];
     protected mem_exec_t mem_q [$];
+    protected mem_undo_t mem_undo [$];
 
     // Lock engine
     protected sau_lock_entry_t locks   [LockCount];
@@ -456,7 +466,7 @@ package sau_fab_model_pkg;
       // spec: every output, APB included, is low while rst_ni is low.
       if (in.rst_n !== 1'b1) return out;
 
-      out.req_ready = free_slot() >= 0;
+      out.req_ready = free_slot() >= 0 && since_reset != 0;
       first = first_required();
       if (first >= 0) begin
         out.rsp_valid = 1'b1;
@@ -499,13 +509,6 @@ package sau_fab_model_pkg;
           return i;
       end
       return -1;
-    endfunction
-
-    // spec: the table rule makes the channel ready in the first cycle after
-    // the block reset, while every source counts as in reset and no port is
-    // ready then. Either value is taken, and a request taken then is dropped.
-    function bit ready_free();
-      return since_reset == 0;
     endfunction
 
     function bit source_in_reset(int source);
@@ -577,6 +580,7 @@ package sau_fab_model_pkg;
 
       cycle++;
       if (in.rst_n !== 1'b1) begin
+        discard_writes();
         reset_state();
         now++;
         return;
@@ -595,7 +599,7 @@ package sau_fab_model_pkg;
         loop_freed[r]   = 1'b0;
         new_release[r]  = 1'b0;
         rel_now[r]      = 1'b0;
-        release_push[r] = '{lock: 0, ticket: 0, state: REL_NEW, since: 0, id: 0};
+        release_push[r] = '{lock: 0, ticket: 0, state: REL_NEW, dropped: 1'b0, since: 0, id: 0};
       end
       for (int b = 0; b < LockBanks; b++) begin
         bank_busy[b] = loop_active[b] ||
@@ -681,6 +685,7 @@ package sau_fab_model_pkg;
       end
 
       // Memory execute stage
+      while (mem_undo.size() != 0 && mem_undo[0].written <= now) void'(mem_undo.pop_front());
       while (mem_q.size() != 0 && mem_q[0].accepted + MemExecute == now) begin
         exec_mem(mem_q[0]);
         void'(mem_q.pop_front());
@@ -709,6 +714,9 @@ package sau_fab_model_pkg;
             end
           end
         end
+        for (int e = rel_q[r].size() - 1; e >= 0; e--) begin
+          if (rel_q[r][e].dropped) rel_q[r].delete(e);
+        end
         if (new_release[r]) rel_q[r].push_back(release_push[r]);
         rel_accepted[r] = rel_now[r];
       end
@@ -734,12 +742,10 @@ package sau_fab_model_pkg;
       end
 
       // Request channel
-      // spec: a request of a source in reset is taken and dropped, so the
-      // lowest free entry stays free.
       // The handshake seen is followed, so that a ready mismatch, reported
       // by the scoreboard, does not leave the table out of step.
       if (in.req_valid === 1'b1 && seen.req_ready === 1'b1 && slot >= 0) begin
-        if (in_reset[in.req.source]) begin
+        if (int'(in.req.source) >= ReqCount || in_reset[in.req.source]) begin
           discarded++;
         end else begin
           slots[slot] = '{state: SLOT_TABLE, source: int'(in.req.source), tag: in.req.tag,
@@ -748,9 +754,8 @@ package sau_fab_model_pkg;
       end
 
       // Entries and responses of sources in reset
-      // spec: a now-serving message already pending is still sent. A response
-      // on the channel without ready counts as sent: the channel holds it until
-      // ready, and its entry is freed when it is taken.
+      // A response presented without ready stays on the channel until taken,
+      // and its entry with it. A now-serving message is never dropped.
       held = (in.rsp_ready !== 1'b1 && seen.rsp_valid === 1'b1) ? match(seen.rsp) : -1;
       if (held >= 0) pending[held].presented = 1'b1;
       for (int i = pending.size() - 1; i >= 0; i--) begin
@@ -1051,7 +1056,8 @@ package sau_fab_model_pkg;
       if (lk.state == LOCK_HELD && int'(lk.owner) == r) begin
         locks[l].state = LOCK_RELEASING;
         pushed = 1'b1;
-        entry  = '{lock: l, ticket: int'(lk.serving), state: REL_NEW, since: 0, id: rel_id};
+        entry  = '{lock: l, ticket: int'(lk.serving), state: REL_NEW, dropped: 1'b0, since: 0,
+                   id: rel_id};
         rel_id++;
         finish(r, ev.accepted, ST_OK, '0, 1'b1);
       end else if (lk.state == LOCK_HELD) begin
@@ -1101,6 +1107,7 @@ package sau_fab_model_pkg;
       sau_lock_entry_t lk;
       lk = locks[ev.lock];
       if (lk.state inside {LOCK_HELD, LOCK_RELEASING} && int'(lk.serving) == ev.ticket) begin
+        if (lk.state == LOCK_RELEASING) drop_release(int'(lk.owner), ev.lock);
         locks[ev.lock].owner      = '0;
         locks[ev.lock].state      = LOCK_RELEASING;
         start_advance(b, ev.lock);
@@ -1233,6 +1240,15 @@ package sau_fab_model_pkg;
     // ========================================================================
     // Drain handshake
     // ========================================================================
+    // The overtaken release leaves the queue at the end of the force check
+    // cycle. Until then it counts for room and for the drain request of that
+    // cycle, so a request can still rise for it and later complete nothing.
+    protected function void drop_release(int r, int lock);
+      for (int e = 0; e < rel_q[r].size(); e++) begin
+        if (rel_q[r][e].lock == lock) rel_q[r][e].dropped = 1'b1;
+      end
+    endfunction
+
     protected function void update_drain(int r, logic ack);
       bit uncovered;
       if (drain_req[r] && ack === 1'b1) begin
@@ -1261,6 +1277,19 @@ package sau_fab_model_pkg;
     // ========================================================================
     // Synchronization memory
     // ========================================================================
+    // A write reaches the memory only at the end of the response cycle a + 4,
+    // and a block reset up to that cycle loses it. The model writes in the
+    // execute cycle, as later operations already see the result then, and
+    // keeps the old word to restore it on such a reset.
+    protected function void discard_writes();
+      while (mem_undo.size() != 0) begin
+        mem_undo_t undo;
+        undo = mem_undo.pop_back();
+        mem[undo.word]       = undo.value;
+        mem_known[undo.word] = undo.known;
+      end
+    endfunction
+
     protected function logic [63:0] alu64(logic [4:0] op, logic [63:0] old,
                                           logic [63:0] data, logic [63:0] cmp);
       case (op)
@@ -1325,6 +1354,7 @@ package sau_fab_model_pkg;
         if (!rsp_known) rsp[31:0] = 'x;
       end
 
+      mem_undo.push_back('{word: m.word, value: old, known: known, written: now + 1});
       mem[m.word]       = result;
       mem_known[m.word] = result_known;
       finish(m.requester, m.accepted, ST_OK, rsp, rsp_known);

@@ -88,6 +88,14 @@ package sau_ref_model_pkg;
     logic [63:0] cmp;
   } mem_exec_t;
 
+  // Word as it stood before a write still in flight
+  typedef struct {
+    int        word;
+    bit [63:0] value;
+    bit [1:0]  known;
+    longint    written;
+  } mem_undo_t;
+
   // Lock-bank event until its execute or check cycle
   typedef struct {
     bit         valid;
@@ -119,6 +127,7 @@ package sau_ref_model_pkg;
     int             lock;
     int             ticket;
     release_state_e state;
+    bit             dropped;
     longint         since;
     longint         id;
   } release_entry_t;
@@ -164,6 +173,7 @@ package sau_ref_model_pkg;
     protected bit [63:0] mem       [WordCount];
     protected bit [1:0]  mem_known [WordCount];
     protected mem_exec_t mem_q [$];
+    protected mem_undo_t mem_undo [$];
 
     // Lock engine
     protected sau_lock_entry_t locks   [LockCount];
@@ -423,6 +433,7 @@ package sau_ref_model_pkg;
 
       cycle++;
       if (in.rst_n !== 1'b1) begin
+        discard_writes();
         reset_state();
         now++;
         return;
@@ -438,7 +449,7 @@ package sau_ref_model_pkg;
         loop_freed[r]   = 1'b0;
         new_release[r]  = 1'b0;
         rel_now[r]      = 1'b0;
-        release_push[r] = '{lock: 0, ticket: 0, state: REL_NEW, since: 0, id: 0};
+        release_push[r] = '{lock: 0, ticket: 0, state: REL_NEW, dropped: 1'b0, since: 0, id: 0};
       end
       for (int b = 0; b < LockBanks; b++) begin
         bank_busy[b] = loop_active[b] ||
@@ -502,6 +513,7 @@ package sau_ref_model_pkg;
       end
 
       // Memory execute stage
+      while (mem_undo.size() != 0 && mem_undo[0].written <= now) void'(mem_undo.pop_front());
       while (mem_q.size() != 0 && mem_q[0].accepted + MemExecute == now) begin
         exec_mem(mem_q[0]);
         void'(mem_q.pop_front());
@@ -528,6 +540,9 @@ package sau_ref_model_pkg;
               break;
             end
           end
+        end
+        for (int e = rel_q[r].size() - 1; e >= 0; e--) begin
+          if (rel_q[r][e].dropped) rel_q[r].delete(e);
         end
         if (new_release[r]) rel_q[r].push_back(release_push[r]);
         rel_accepted[r] = rel_now[r];
@@ -833,7 +848,8 @@ package sau_ref_model_pkg;
       if (lk.state == LOCK_HELD && int'(lk.owner) == r) begin
         locks[l].state = LOCK_RELEASING;
         pushed = 1'b1;
-        entry  = '{lock: l, ticket: int'(lk.serving), state: REL_NEW, since: 0, id: rel_id};
+        entry  = '{lock: l, ticket: int'(lk.serving), state: REL_NEW, dropped: 1'b0, since: 0,
+                   id: rel_id};
         rel_id++;
         finish(r, ev.accepted, ST_OK, '0, 1'b1);
       end else if (lk.state == LOCK_HELD) begin
@@ -883,6 +899,7 @@ package sau_ref_model_pkg;
       sau_lock_entry_t lk;
       lk = locks[ev.lock];
       if (lk.state inside {LOCK_HELD, LOCK_RELEASING} && int'(lk.serving) == ev.ticket) begin
+        if (lk.state == LOCK_RELEASING) drop_release(int'(lk.owner), ev.lock);
         locks[ev.lock].owner      = '0;
         locks[ev.lock].state      = LOCK_RELEASING;
         start_advance(b, ev.lock);
@@ -979,6 +996,15 @@ package sau_ref_model_pkg;
     // ========================================================================
     // Drain handshake
     // ========================================================================
+    // The overtaken release leaves the queue at the end of the force check
+    // cycle. Until then it counts for room and for the drain request of that
+    // cycle, so a request can still rise for it and later complete nothing.
+    protected function void drop_release(int r, int lock);
+      for (int e = 0; e < rel_q[r].size(); e++) begin
+        if (rel_q[r][e].lock == lock) rel_q[r][e].dropped = 1'b1;
+      end
+    endfunction
+
     protected function void update_drain(int r, logic ack);
       bit uncovered;
       if (drain_req[r] && ack === 1'b1) begin
@@ -1007,6 +1033,19 @@ package sau_ref_model_pkg;
     // ========================================================================
     // Synchronization memory
     // ========================================================================
+    // A write reaches the memory only at the end of the response cycle a + 4,
+    // and a block reset up to that cycle loses it. The model writes in the
+    // execute cycle, as later operations already see the result then, and
+    // keeps the old word to restore it on such a reset.
+    protected function void discard_writes();
+      while (mem_undo.size() != 0) begin
+        mem_undo_t undo;
+        undo = mem_undo.pop_back();
+        mem[undo.word]       = undo.value;
+        mem_known[undo.word] = undo.known;
+      end
+    endfunction
+
     protected function logic [63:0] alu64(logic [4:0] op, logic [63:0] old,
                                           logic [63:0] data, logic [63:0] cmp);
       case (op)
@@ -1071,6 +1110,7 @@ package sau_ref_model_pkg;
         if (!rsp_known) rsp[31:0] = 'x;
       end
 
+      mem_undo.push_back('{word: m.word, value: old, known: known, written: now + 1});
       mem[m.word]       = result;
       mem_known[m.word] = result_known;
       finish(m.requester, m.accepted, ST_OK, rsp, rsp_known);

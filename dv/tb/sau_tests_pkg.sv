@@ -2705,6 +2705,7 @@ package sau_tests_pkg;
     longint       bcast = -1;
     logic [7:0]   serving;
     bit           acts;
+    bit           dropped;
   endclass
 
   // Lock as the test sees it: counters, owner and the tickets behind serving
@@ -2721,8 +2722,9 @@ package sau_tests_pkg;
   // Skipped tickets cost one busy cycle each.
   class bank_order;
 
-    lock_view locks [logic [7:0]];
-    bit       waiting [NumReq];
+    lock_view  locks [logic [7:0]];
+    bit        waiting [NumReq];
+    bank_event offered [$];
 
     function void advance(bank_event e, longint at_cycle, ref longint busy_until);
       lock_view view = locks[e.lock];
@@ -2797,6 +2799,15 @@ package sau_tests_pkg;
           if (e.force_advance) begin
             e.acts = view.state != LOCK_FREE && view.serving == e.ticket;
             if (e.acts) begin
+              // The old holder's release leaves its queue, so its completion
+              // is never accepted, whether or not it was acknowledged.
+              if (view.state == LOCK_RELEASING) begin
+                foreach (offered[i]) begin
+                  if (offered[i].source == BANK_COMPLETE && offered[i].accepted < 0 &&
+                      offered[i].requester == view.owner && offered[i].lock == e.lock)
+                    offered[i].dropped = 1;
+                end
+              end
               view.owner = -1;
               advance(e, at_cycle, busy_until);
             end else begin
@@ -2818,20 +2829,22 @@ package sau_tests_pkg;
       longint at_cycle = events[0].stamp;
       longint busy_until;
       int     left = events.size();
+      offered = events;
       foreach (events[i]) if (events[i].stamp < at_cycle) at_cycle = events[i].stamp;
       busy_until = at_cycle - 1;
       while (left > 0) begin
         if (at_cycle > busy_until) begin
           int best = -1;
           foreach (events[i]) begin
-            if (events[i].accepted < 0 && events[i].stamp <= at_cycle &&
+            if (events[i].accepted < 0 && !events[i].dropped && events[i].stamp <= at_cycle &&
                 (best < 0 || events[i].stamp < events[best].stamp ||
                  (events[i].stamp == events[best].stamp && rank(events[i]) < rank(events[best]))))
               best = i;
           end
           if (best >= 0) begin
             execute(events[best], at_cycle, busy_until);
-            left--;
+            left = 0;
+            foreach (events[i]) if (events[i].accepted < 0 && !events[i].dropped) left++;
           end
         end
         at_cycle++;

@@ -494,6 +494,146 @@ module tb_model_selftest;
     check(value[0] == 1'b1, "fairness event logged in IRQ_STATUS");
 
     // ========================================================================
+    // Force-advance of a releasing lock
+    // ========================================================================
+    // Port 17 releases lock 56 and then lock 57 while the drain request for
+    // lock 56 is high. The force-advance of lock 57 drops its release before
+    // any request covers it, so the request never rises again for it.
+    rsp = call(17, make_req(OP_TAKE, 16'd56), "take");
+    check(rsp.data == 64'h100, "port 17 holds lock 56 with ticket 0");
+    rsp = call(17, make_req(OP_TAKE, 16'd57), "take");
+    check(rsp.data == 64'h100, "port 17 holds lock 57 with ticket 0");
+    rsp = call(18, make_req(OP_TAKE, 16'd57), "take");
+    check(rsp.data == 64'd1, "port 18 waits on lock 57 with ticket 1");
+    t = issue(17, make_req(OP_RELEASE, 16'd56));
+    run_to(t + 5);
+    check(trace[t + 4].drain_req[17], "drain request covers the release of lock 56");
+    rsp = call(17, make_req(OP_RELEASE, 16'd57), "release");
+    check(rsp.status == ST_OK, "release of lock 57 accepted while the request is high");
+    c = apb_write(12'h010, 32'h0001_0039, error);
+    w = access_cycle;
+    check(c == 4 && !error, "force-advance of lock 57 acts");
+    check(find_bcast(1, w - 2, w + 4) == w + 1 && trace[w + 1].bcast[1].lock == 8'd57 &&
+          trace[w + 1].bcast[1].serving == 8'd1, "force-advance hands lock 57 to ticket 1");
+    d = drain(17);
+    c = find_bcast(0, d + 1, d + 8);
+    check(c == d + 4 && trace[c].bcast[0].lock == 8'd56 && trace[c].bcast[0].serving == 8'd1,
+          "acknowledgment completes the release of lock 56");
+    check(find_bcast(1, d + 1, d + 30) < 0, "dropped release of lock 57 completes nothing");
+    value = '0;
+    for (int i = d + 1; i < d + 30; i++) value[0] |= trace[i].drain_req[17];
+    check(value[0] == 1'b0, "release dropped before any request covers it raises none");
+    rsp = call(17, make_req(OP_RELEASE, 16'd57), "release by old holder");
+    check(rsp.status == ST_NOT_OWNER, "old holder refused after the drop");
+    rsp = call(18, make_req(OP_RELEASE, 16'd57), "release by new holder");
+    check(rsp.status == ST_OK, "port 18 owns lock 57");
+    d = drain(18);
+    check(find_bcast(1, d + 1, d + 8) == d + 4, "release of the new holder completes normally");
+
+    // Release of lock 60 dropped while the request covering it is high. The
+    // acknowledgment completes nothing, so a take on lock 24 of the same bank
+    // presented with it is accepted at once. A completion of port 17 would
+    // win the tie and delay the take by two cycles.
+    rsp = call(17, make_req(OP_TAKE, 16'd60), "take");
+    check(rsp.data == 64'h100, "port 17 holds lock 60 with ticket 0");
+    rsp = call(18, make_req(OP_TAKE, 16'd60), "take");
+    check(rsp.data == 64'd1, "port 18 waits on lock 60 with ticket 1");
+    t = issue(17, make_req(OP_RELEASE, 16'd60));
+    run_to(t + 6);
+    check(!trace[t + 3].drain_req[17] && trace[t + 4].drain_req[17],
+          "drain request covers the release from t+4");
+    c = apb_write(12'h010, 32'h0001_003c, error);
+    w = access_cycle;
+    check(c == 4 && !error, "force-advance of lock 60 acts");
+    c = find_bcast(0, w - 2, w + 4);
+    check(c == w + 1 && trace[c].bcast[0].lock == 8'd60 && trace[c].bcast[0].serving == 8'd1,
+          "force-advance hands lock 60 to ticket 1");
+    run_to(w + 4);
+    d = current();
+    check(trace[d - 1].drain_req[17], "drain request stays high after the drop");
+    in.drain_ack[17] = 1'b1;
+    in.req_valid[19] = 1'b1;
+    in.req[19]       = make_req(OP_TAKE, 16'd24);
+    tick();
+    in.drain_ack[17] = 1'b0;
+    in.req_valid[19] = 1'b0;
+    check(trace[d].req_ready[19], "take of lock 24 taken with the acknowledgment");
+    c = find_rsp(19, d + 1, d + 12);
+    check(c == d + 5 && trace[c].rsp[19].data == 64'h100,
+          $sformatf("take of lock 24 answered in d+%0d, expected d+5", c - d));
+    check(find_bcast(0, d + 1, d + 12) < 0, "acknowledgment of a dropped release broadcasts nothing");
+    value = '0;
+    for (int i = d + 1; i < d + 12; i++) value[0] |= trace[i].drain_req[17];
+    check(value[0] == 1'b0, "drain request falls after the acknowledgment and stays low");
+    rsp = call(18, make_req(OP_RELEASE, 16'd60), "release by new holder");
+    check(rsp.status == ST_OK, "port 18 owns lock 60");
+
+    // Release of lock 64 taken in t, executed in t+2 and dropped by a
+    // force-advance checked in t+3. The entry is still queued in t+3, so the
+    // request rises in t+4 and its acknowledgment completes nothing.
+    rsp = call(17, make_req(OP_TAKE, 16'd64), "take");
+    rsp = call(18, make_req(OP_TAKE, 16'd64), "take");
+    check(rsp.data == 64'd1, "port 18 waits on lock 64 with ticket 1");
+    t = current();
+    in.req_valid[17] = 1'b1;
+    in.req[17]       = make_req(OP_RELEASE, 16'd64);
+    in.psel          = 1'b1;
+    in.pwrite        = 1'b1;
+    in.paddr         = 12'(RegCmd);
+    in.pwdata        = 32'h0001_0040;
+    tick();
+    in.req_valid[17] = 1'b0;
+    in.penable       = 1'b1;
+    do tick(); while (!trace[current() - 1].pready && current() < t + 20);
+    in.psel    = 1'b0;
+    in.penable = 1'b0;
+    in.pwrite  = 1'b0;
+    check(trace[t].req_ready[17], "release taken in t");
+    check(current() - 1 == t + 4 && !trace[t + 4].pslverr,
+          "force-advance accepted in t+2 completes in t+4");
+    run_to(t + 8);
+    check(trace[t + 5].rsp_valid[17] && trace[t + 5].rsp[17].status == ST_OK,
+          "dropped release still answered ST_OK");
+    check(find_bcast(0, t + 1, t + 8) == t + 5 && trace[t + 5].bcast[0].lock == 8'd64 &&
+          trace[t + 5].bcast[0].serving == 8'd1, "force-advance hands lock 64 to ticket 1 in t+5");
+    check(!trace[t + 3].drain_req[17] && trace[t + 4].drain_req[17] && trace[t + 7].drain_req[17],
+          "drain request rises in t+4 for the release dropped in t+3");
+    d = current();
+    in.drain_ack[17] = 1'b1;
+    in.req_valid[19] = 1'b1;
+    in.req[19]       = make_req(OP_TAKE, 16'd28);
+    tick();
+    in.drain_ack[17] = 1'b0;
+    in.req_valid[19] = 1'b0;
+    c = find_rsp(19, d + 1, d + 12);
+    check(c == d + 5 && trace[c].rsp[19].data == 64'h100,
+          $sformatf("take of lock 28 answered in d+%0d, expected d+5", c - d));
+    check(find_bcast(0, d + 1, d + 12) < 0 && !trace[d + 1].drain_req[17],
+          "acknowledgment after a drop in the first queued cycle completes nothing");
+    rsp = call(18, make_req(OP_RELEASE, 16'd64), "release by new holder");
+    check(rsp.status == ST_OK, "port 18 owns lock 64");
+
+    // ========================================================================
+    // Memory write and block reset
+    // ========================================================================
+    // Fetch-add taken in t executes in t+4 and answers in t+5. A block reset
+    // from t+5 on discards the write, one from t+6 on keeps it.
+    rsp = call(3, make_req(OP_SWAP, 16'h0500, 64'd700), "swap");
+    t = issue(3, make_req(OP_FETCH_ADD, 16'h0500, 64'd1));
+    run_to(t + 5);
+    block_reset();
+    check(!trace[t + 5].rsp_valid[3], "no response in the reset cycle");
+    rsp = call(3, make_req(OP_FETCH_OR, 16'h0500), "read after the reset");
+    check(rsp.data == 64'd700, "block reset in a+4 leaves the old word");
+    t = issue(3, make_req(OP_FETCH_ADD, 16'h0500, 64'd1));
+    run_to(t + 6);
+    check(trace[t + 5].rsp_valid[3] && trace[t + 5].rsp[3].data == 64'd700,
+          "fetch-add answered in a+4");
+    block_reset();
+    rsp = call(3, make_req(OP_FETCH_OR, 16'h0500), "read after the reset");
+    check(rsp.data == 64'd701, "block reset in a+5 keeps the write");
+
+    // ========================================================================
     // Fairness monitor
     // ========================================================================
     // Class 1 has a wait limit of 6 (locks 1, 5, 9, 13, 40, 44), class 2 a
