@@ -60,11 +60,19 @@ test-top:
 # ============================================================================
 # Verilator
 # ============================================================================
-$(TOP_VL_BIN): $(TOP_FILES) $(wildcard rtl/*.sv rtl/*.f rtl/asap7/*.sv dv/formal/sau_lock_props.sv \
-                            dv/formal/sau_lock_bind.sv dv/tb/*.sv dv/tb/*.svh)
+# The lock-invariant checker runs in the simulator of record only: bound
+# into four full-size lock banks it turns into C++ functions that Verilator's
+# build does not compile in reasonable time.
+TOP_VL_FILES := $(TOP_VL_DIR)/files.f
+
+$(TOP_VL_FILES): $(TOP_FILES)
+	@mkdir -p $(TOP_VL_DIR)
+	grep -v '^dv/formal/' $(TOP_FILES) > $@
+
+$(TOP_VL_BIN): $(TOP_VL_FILES) $(wildcard rtl/*.sv rtl/*.f rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh)
 	@mkdir -p $(TOP_VL_DIR)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --top-module tb_cluster \
-	  -f $(TOP_FILES) -Mdir $(TOP_VL_DIR)/tb_cluster -o vtb -j $(TOP_JOBS) \
+	  -f $(TOP_VL_FILES) -Mdir $(TOP_VL_DIR)/tb_cluster -o vtb -j $(TOP_JOBS) \
 	  > $(TOP_VL_DIR)/build.log 2>&1 || { tail -n 20 $(TOP_VL_DIR)/build.log; exit 1; }
 
 test-top-vl: $(TOP_VL_BIN)

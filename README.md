@@ -95,4 +95,6 @@ lanes 27,866, response 22,485, waiter 6,856, registers 3,727, time base 471.
 | Line and branch coverage (90 %) is not measured | the Verilator coverage build and its exclusions are not written yet |
 | A force-advance executed after `serving` has moved 256 steps since its inspect can revoke a later hold | the expected serving value wraps; the specification bounds the supervisor's window (design review P-3) |
 | The unit testbenches of the ingress, drain, response, doorbell, fairness and fabric interface units carry references written by the unit's own designer | only the top-level model and tests are independent of the RTL |
+| The lock-invariant checker (the formal properties as concurrent assertions) runs in the top-level tests of the simulator of record only | bound into four full-size lock banks it makes Verilator's C++ build run for more than half an hour, so the Verilator build leaves it out |
+| The fabric reference model repeats the cluster model's core for 32 requesters | one class parameterized by the requester count should serve both builds |
 | The Murphi models were run alongside the lock-bank RTL, not before it | both were written at the same time; the models' findings were settled in the specification and the RTL follows it |
