@@ -64,7 +64,7 @@ run that covers it. A test named here is a top-level test of the testbench
      - serious
      - The message FIFO takes four writes per cycle and a bank starts an
        advance only with an entry reserved.
-     - not built yet (fabric build)
+     - ``fab_backpressure`` (long stalls while all four banks grant); fabric interface unit test
    * - DR-6
      - A canceled ticket blocks the requester's next take until it is
        skipped, also right after a requester reset.
@@ -110,13 +110,13 @@ run that covers it. A test named here is a top-level test of the testbench
      - A burst of starvation flags overflows the 16-entry event FIFO.
      - serious
      - Flagged-but-not-logged bits delay events instead of dropping them.
-     - not built yet (fairness monitor)
+     - fairness unit test (bursts larger than the FIFO); ``fairness_basic``
    * - DR-13
      - The doorbell unit was budgeted at 80,000 cells but needs about
        115,000.
      - minor
      - Budget corrected; its layout runs at a reduced doorbell count.
-     - not run yet (layout)
+     - ``make synth`` measures 150,536 cells; the reduced-size layout is not run (README known issues)
    * - DR-14
      - The register-file macro has a write-mask pin that the plan said was
        absent.
@@ -154,7 +154,7 @@ run that covers it. A test named here is a top-level test of the testbench
      - serious
      - The fabric interface takes and discards requests of a source in
        reset, with no state change and no response.
-     - not built yet (fabric build)
+     - ``fab_reset``; fabric interface unit test
    * - R2-5
      - Fairness events held as pending bits lose their lock, ticket and
        wait when the wait entry is reused before the FIFO has room.
@@ -162,7 +162,7 @@ run that covers it. A test named here is a top-level test of the testbench
      - The whole event is captured at the flag into a record per requester
        (waits) and per lock (holds); a flag that finds its record still
        queued is counted, not logged.
-     - not built yet (fairness monitor)
+     - fairness unit test (record contents after the wait entry is reused); model self-test
    * - P-1
      - A force-advance of a RELEASING lock hands it to the next waiter before
        the old holder's writes are drained.
