@@ -109,7 +109,8 @@ run that covers it. A test named here is a top-level test of the testbench
    * - DR-12
      - A burst of starvation flags overflows the 16-entry event FIFO.
      - serious
-     - Flagged-but-not-logged bits delay events instead of dropping them.
+     - Each flagged event waits in its own record (per requester or lock)
+       for the FIFO, so a burst is delayed, not dropped.
      - fairness unit test (bursts larger than the FIFO); ``fairness_basic``
    * - DR-13
      - The doorbell unit was budgeted at 80,000 cells but needs about
