@@ -17,12 +17,14 @@ VERILATOR    ?= verilator
 # Assertions in the design count too, because Verilator keeps running after
 # them once the error limit is raised. A run of the known-failing list that
 # fails is reported and expected; one that passes is reported as a notice.
-define TOP_RUN_ALL
+# $(1) run command, $(2) log folder, $(3) run list, $(4) known-failing list,
+# $(5) time-out in seconds
+define RUN_LIST
 	@mkdir -p $(2)
 	@passed=0; failed=0; known=0; mended=0; \
 	run_one() { \
 	  log=$(2)/$$name.$$seed.log; \
-	  timeout $(TOP_TIMEOUT) $(1) < /dev/null > $$log 2>&1; \
+	  timeout $(5) $(1) < /dev/null > $$log 2>&1; \
 	  status=$$?; \
 	  [ $$status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$$' $$log && \
 	    ! grep -Eq '%Error|^ERROR' $$log; \
@@ -34,7 +36,7 @@ define TOP_RUN_ALL
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL $$name $$seed (exit $$status, $$log)"; \
 	  fi; \
-	done < $(TOP_TESTS); \
+	done < $(3); \
 	while read -r name seed reason; do \
 	  case "$$name" in ''|'#'*) continue ;; esac; \
 	  args=; \
@@ -43,11 +45,13 @@ define TOP_RUN_ALL
 	  else \
 	    known=$$((known + 1)); echo "known $$name $$seed: $$reason ($$log)"; \
 	  fi; \
-	done < $(TOP_KNOWN); \
+	done < $(4); \
 	echo "$$known known failures seen, $$mended known failures passing"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 endef
+
+TOP_RUN_ALL = $(call RUN_LIST,$(1),$(2),$(TOP_TESTS),$(TOP_KNOWN),$(TOP_TIMEOUT))
 
 .PHONY: test-top test-top-vl
 

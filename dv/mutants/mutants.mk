@@ -23,7 +23,8 @@ mutants: $(addprefix $(MUTANT_DIR)/,$(addsuffix .result,$(MUTANT_IDS)))
 
 # A mutant is killed when its test fails at run time. A build error or a
 # missing result line is no kill.
-$(MUTANT_DIR)/%.result: $(MUTANT_TABLE)
+# Every run is redone, so a result never outlives a change of the design
+$(MUTANT_DIR)/%.result: $(MUTANT_TABLE) FORCE
 	@mkdir -p $(MUTANT_DIR)
 	@test=$$(python3 dv/mutants/apply.py $* $(MUTANT_DIR)/$*) || exit 1; \
 	cd $(MUTANT_DIR)/$* || exit 1; \
