@@ -39,28 +39,30 @@ cycle ``c`` is driven from a register loaded at the edge that ends cycle
 -----------------
 
 The configuration constants are listed below. Formal runs use the reduced
-values in the last column.
+values of the formal column. The layout column (``SauLayoutCfg``) keeps every
+unit and pipeline depth of the cluster build with fewer requesters, locks and
+doorbells, and is the size at which the cluster build is laid out.
 
-============================  ========  ========  ========
-Field                         Cluster   Fabric    Formal
-============================  ========  ========  ========
-``num_req``                   20        32        4
-``num_cores``                 16        16        2
-``num_locks``                 256       256       4
-``num_lock_banks``            4         4         2
-``ticket_bits``               8         8         4
-``num_mem_banks``             4         4         1
-``lanes_per_bank``            2         2         2
-``words_per_bank``            1,024     1,024     8
-``doorbells_per_core``        32        32        4
-``num_classes``               4         4         4
-``port_queue_depth``          4         2         2
-``release_queue_depth``       4         4         2
-``fabric_table_depth``        64        64        8
-``event_fifo_depth``          16        16        4
-``drain_quiet_cycles``        8         8         8
-``age_bits``                  10        10        6
-============================  ========  ========  ========
+============================  ========  ========  ========  ========
+Field                         Cluster   Fabric    Formal    Layout
+============================  ========  ========  ========  ========
+``num_req``                   20        32        4         4
+``num_cores``                 16        16        2         2
+``num_locks``                 256       256       4         16
+``num_lock_banks``            4         4         2         4
+``ticket_bits``               8         8         4         8
+``num_mem_banks``             4         4         1         1
+``lanes_per_bank``            2         2         2         2
+``words_per_bank``            1,024     1,024     8         256
+``doorbells_per_core``        32        32        4         4
+``num_classes``               4         4         4         4
+``port_queue_depth``          4         2         2         4
+``release_queue_depth``       4         4         2         4
+``fabric_table_depth``        64        64        8         64
+``event_fifo_depth``          16        16        4         16
+``drain_quiet_cycles``        8         8         8         8
+``age_bits``                  10        10        6         10
+============================  ========  ========  ========  ========
 
 2 Ports
 =======
@@ -760,7 +762,10 @@ cycle with a flag, however many waits and holds exceed in that cycle.
 The event (lock, ticket, requester, kind and the length in the flag cycle)
 is captured whole in the cycle ``c`` of the flag, into the event record of
 the requester for a wait or of the lock for a hold. ``CLASS_EVENTS`` of the
-class that gave the limit counts the event in that cycle. Records enter the
+class that gave the limit counts the event at the end of cycle ``c + 2``, so
+a read whose access phase is in cycle ``c + 3`` or later shows it. The
+counters lag the flag because the flags of one cycle are summed in groups
+first. Records enter the
 ``event_fifo_depth``-entry event FIFO one per cycle, waits before holds,
 lowest requester first and then lowest lock. A record captured in ``c``
 enters at the end of ``c + 1`` at the earliest, so ``EVENT_LEVEL`` and
@@ -772,6 +777,7 @@ requester.
 A flag that finds its record still queued (including in the cycle in which
 the record enters the FIFO) still raises ``starve_o`` but is not logged; it
 is counted in ``REFLAGGED``. This can happen only when software leaves the
-FIFO full for longer than the class limit. Reading ``EVENT_LOCK`` or
+FIFO full for longer than the class limit. ``REFLAGGED`` counts such a
+flag of cycle ``c`` at the end of cycle ``c + 2``, as ``CLASS_EVENTS`` does. Reading ``EVENT_LOCK`` or
 ``EVENT_WAIT`` of an empty FIFO returns zero, and such an ``EVENT_WAIT`` read
 pops nothing.

@@ -87,6 +87,29 @@ package sau_pkg;
     fabric:              1'b0
   };
 
+  // Layout size: every unit and pipeline depth of the cluster build, with
+  // fewer requesters, locks and doorbells, and one memory bank whose two
+  // lanes each fill one register-file macro.
+  localparam sau_cfg_t SauLayoutCfg = '{
+    num_req:             4,
+    num_cores:           2,
+    num_locks:           16,
+    num_lock_banks:      4,
+    ticket_bits:         8,
+    num_mem_banks:       1,
+    lanes_per_bank:      2,
+    words_per_bank:      256,
+    doorbells_per_core:  4,
+    num_classes:         4,
+    port_queue_depth:    4,
+    release_queue_depth: 4,
+    fabric_table_depth:  64,
+    event_fifo_depth:    16,
+    drain_quiet_cycles:  8,
+    age_bits:            10,
+    fabric:              1'b0
+  };
+
   // ==========================================================================
   // Field widths
   // ==========================================================================
