@@ -61,12 +61,20 @@ module sau_fairness
   localparam int unsigned Depth = Cfg.event_fifo_depth;
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned LockSelW = $clog2(NumLocks);
-  localparam int unsigned TallyW = $clog2(NumItems + 1);
-  localparam int unsigned TreeSize = 1 << $clog2(NumItems);
   localparam int unsigned GroupSize = 16;
   localparam int unsigned NumGroups = (NumItems + GroupSize - 1) / GroupSize;
   localparam int unsigned PaddedItems = NumGroups * GroupSize;
   localparam int unsigned HalfW = StampW / 2;
+
+  // Counter lanes: one per class, then the reflags
+  localparam int unsigned NumLanes = NumClasses + 1;
+  localparam int unsigned ReflagLane = NumClasses;
+  localparam int unsigned SliceSize = 32;
+  localparam int unsigned NumSlices = (NumItems + SliceSize - 1) / SliceSize;
+  localparam int unsigned PaddedSlices = NumSlices * SliceSize;
+  localparam int unsigned SliceTree = 1 << $clog2(NumSlices);
+  localparam int unsigned PartW = $clog2(SliceSize + 1);
+  localparam int unsigned TotalW = $clog2(NumItems + 1);
 
   typedef logic [StampW-1:0] stamp_t;
   typedef logic [LengthW-1:0] length_t;
@@ -111,18 +119,36 @@ module sau_fairness
     $error("event_fifo_depth must be at least one");
   end
 
+  if (SliceSize != (1 << (PartW - 1))) begin : g_slice_check
+    $error("counter slice size %0d is not a power of two", SliceSize);
+  end
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  // Balanced adder tree
-  function automatic logic [TallyW-1:0] count_ones(logic [NumItems-1:0] bits);
-    logic [TreeSize-1:0][TallyW-1:0] level;
+  // Balanced adder trees
+  function automatic logic [PartW-1:0] slice_count(logic [SliceSize-1:0] bits);
+    logic [SliceSize-1:0][PartW-1:0] level;
+
+    for (int unsigned i = 0; i < SliceSize; i++) begin
+      level[i] = PartW'(bits[i]);
+    end
+    for (int unsigned span = SliceSize >> 1; span > 0; span = span >> 1) begin
+      for (int unsigned i = 0; i < span; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic [TotalW-1:0] slice_total(logic [NumSlices-1:0][PartW-1:0] parts);
+    logic [SliceTree-1:0][TotalW-1:0] level;
 
     level = '0;
-    for (int unsigned i = 0; i < NumItems; i++) begin
-      level[i] = TallyW'(bits[i]);
+    for (int unsigned i = 0; i < NumSlices; i++) begin
+      level[i] = TotalW'(parts[i]);
     end
-    for (int unsigned span = TreeSize >> 1; span > 0; span = span >> 1) begin
+    for (int unsigned span = SliceTree >> 1; span > 0; span = span >> 1) begin
       for (int unsigned i = 0; i < span; i++) begin
         level[i] = level[2*i] + level[2*i+1];
       end
@@ -138,17 +164,17 @@ module sau_fairness
     return bits & (~bits + 1'b1);
   endfunction
 
-  // Difference of two stamps with the upper half formed for both borrows at
-  // once. Every lock has one, so synthesis would otherwise build the cheapest
-  // chain across all 32 bits.
-  function automatic length_t split_difference(stamp_t minuend, stamp_t subtrahend);
-    logic [  HalfW:0] low;
-    logic [HalfW-1:0] high;
-    logic [HalfW-1:0] high_less;
+  // Difference of two stamps with its borrow. The upper half is formed for
+  // both borrows of the lower half at once, because synthesis otherwise
+  // builds the cheapest ripple chain across all 32 bits.
+  function automatic logic [StampW:0] split_subtract(stamp_t minuend, stamp_t subtrahend);
+    logic [HalfW:0] low;
+    logic [HalfW:0] high;
+    logic [HalfW:0] high_less;
 
     low       = {1'b0, minuend[HalfW-1:0]} - {1'b0, subtrahend[HalfW-1:0]};
-    high      = minuend[StampW-1:HalfW] - subtrahend[StampW-1:HalfW];
-    high_less = minuend[StampW-1:HalfW] + ~subtrahend[StampW-1:HalfW];
+    high      = {1'b0, minuend[StampW-1:HalfW]} - {1'b0, subtrahend[StampW-1:HalfW]};
+    high_less = {1'b0, minuend[StampW-1:HalfW]} + {1'b1, ~subtrahend[StampW-1:HalfW]};
     return {low[HalfW] ? high_less : high, low[HalfW-1:0]};
   endfunction
 
@@ -231,7 +257,7 @@ module sau_fairness
       hold_bound_wrap_q <= '0;
     end else begin
       for (int unsigned k = 0; k < NumClasses; k++) begin
-        {hold_bound_wrap_q[k], hold_bound_q[k]} <= {1'b0, stamp_i} - {1'b0, hold_limit_i[k]};
+        {hold_bound_wrap_q[k], hold_bound_q[k]} <= split_subtract(stamp_i, hold_limit_i[k]);
       end
     end
   end
@@ -347,7 +373,7 @@ module sau_fairness
         hold_record_q[l].owner  <= lock_table_i[l].owner;
         hold_record_q[l].length <= lock_table_i[l].hold_start;
       end else if (hold_raw_q[l]) begin
-        hold_record_q[l].length <= split_difference(flag_stamp_q, hold_record_q[l].length);
+        hold_record_q[l].length <= length_t'(split_subtract(flag_stamp_q, hold_record_q[l].length));
       end
     end
   end
@@ -355,16 +381,58 @@ module sau_fairness
   // ==========================================================================
   // Counters
   // ==========================================================================
-  logic [NumClasses-1:0][NumItems-1:0] capture_by_class;
-  logic [    CountW-1:0]               reflagged_q;
-  logic [NumClasses-1:0][  CountW-1:0] class_events_q;
+  // A flag of cycle c is counted at the end of c + 2. The lane vectors are
+  // registered in c and summed in slices in c + 1, which keeps the popcount
+  // of all items and the 32-bit add off the flag compare.
+  logic [NumLanes-1:0][NumItems-1:0] lane_flag;
+  logic [NumLanes-1:0][NumItems-1:0] lane_flag_q;
 
-  for (genvar k = 0; k < NumClasses; k++) begin : g_class_capture
+  for (genvar k = 0; k < NumClasses; k++) begin : g_lane
     for (genvar r = 0; r < NumReq; r++) begin : g_wait
-      assign capture_by_class[k][r] = capture[r] && (wait_class[r] == class_t'(k));
+      assign lane_flag[k][r] = capture[r] && (wait_class[r] == class_t'(k));
     end
     for (genvar l = 0; l < NumLocks; l++) begin : g_hold
-      assign capture_by_class[k][NumReq+l] = capture[NumReq+l] && (class_map_q[l] == class_t'(k));
+      assign lane_flag[k][NumReq+l] = capture[NumReq+l] && (class_map_q[l] == class_t'(k));
+    end
+  end
+
+  assign lane_flag[ReflagLane] = reflag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_flag_q <= '0;
+    end else begin
+      lane_flag_q <= lane_flag;
+    end
+  end
+
+  // Slice sums
+  logic [NumLanes-1:0][NumSlices-1:0][PartW-1:0] part_sum_q;
+
+  for (genvar k = 0; k < NumLanes; k++) begin : g_part
+    logic [PaddedSlices-1:0] padded;
+
+    assign padded = PaddedSlices'(lane_flag_q[k]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        part_sum_q[k] <= '0;
+      end else begin
+        for (int unsigned s = 0; s < NumSlices; s++) begin
+          part_sum_q[k][s] <= slice_count(padded[s*SliceSize+:SliceSize]);
+        end
+      end
+    end
+  end
+
+  // Counter add
+  logic [  NumLanes-1:0][TotalW-1:0] lane_total;
+  logic [    CountW-1:0]             reflagged_q;
+  logic [NumClasses-1:0][CountW-1:0] class_events_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumLanes; k++) begin
+      lane_total[k] = slice_total(part_sum_q[k]);
     end
   end
 
@@ -373,9 +441,9 @@ module sau_fairness
       reflagged_q    <= '0;
       class_events_q <= '0;
     end else begin
-      reflagged_q <= reflagged_q + CountW'(count_ones(reflag));
+      reflagged_q <= reflagged_q + CountW'(lane_total[ReflagLane]);
       for (int unsigned k = 0; k < NumClasses; k++) begin
-        class_events_q[k] <= class_events_q[k] + CountW'(count_ones(capture_by_class[k]));
+        class_events_q[k] <= class_events_q[k] + CountW'(lane_total[k]);
       end
     end
   end
@@ -558,6 +626,49 @@ module sau_fairness
   // Starvation flag
   assert property (@(posedge clk_i) disable iff (!rst_ni) starve_o |-> $past(|flag))
   else $error("starve_o without a flag in the cycle before");
+
+  // Counter pipeline: every flag lands in exactly one lane, a slice sum
+  // never exceeds its items, and each counter moves at the end of c + 2 by
+  // the flags of its lane in c.
+  logic [NumItems-1:0]             lane_any;
+  logic [NumLanes-1:0][CountW-1:0] lane_count;
+
+  assign lane_count = {reflagged_q, class_events_q};
+
+  always_comb begin
+    lane_any = '0;
+    for (int unsigned k = 0; k < NumLanes; k++) begin
+      lane_any = lane_any | lane_flag_q[k];
+    end
+  end
+
+  // verilog_format: off
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $past(rst_ni) |->
+                   lane_any == $past(flag) && $countones(lane_flag_q) == $countones(lane_any))
+  else $error("lane vectors do not hold each flag once");
+  // verilog_format: on
+
+  for (genvar k = 0; k < NumLanes; k++) begin : g_lane_check
+    for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+      localparam int unsigned Members = (s == NumSlices - 1) ? NumItems - s * SliceSize : SliceSize;
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) part_sum_q[k][s] <= PartW'(Members))
+      else $error("slice sum %0d of lane %0d above its %0d items", part_sum_q[k][s], k, Members);
+    end
+
+    // verilog_format: off
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     lane_count[k] - $past(lane_count[k]) <= CountW'(NumItems))
+    else $error("counter of lane %0d went back to %0d", k, lane_count[k]);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     $past(rst_ni) && $past(rst_ni, 2) && $past(rst_ni, 3) |->
+                     lane_count[k] - $past(lane_count[k]) ==
+                     CountW'($past($countones(lane_flag[k]), 3)))
+    else $error("counter of lane %0d is %0d, off its flags", k, lane_count[k]);
+    // verilog_format: on
+  end
 
   // Inputs: an item keeps its identity while it lasts. A hold handed over
   // without a cycle out of HELD would be timed as one hold.

@@ -176,6 +176,7 @@ module tb_fairness #(
   // reflag. A pending record competes from the cycle after its capture, and
   // one record per cycle enters the FIFO, waits before holds, lowest number
   // first, while the FIFO level at the start of the cycle leaves room.
+  // CLASS_EVENTS and REFLAGGED take a flag of cycle c at the end of c + 2.
   typedef struct {
     bit     hold;
     int     lock;
@@ -195,6 +196,8 @@ module tb_fairness #(
   bit          m_starve;
   word_t       m_reflagged;
   word_t       m_class_events  [NumClasses];
+  int unsigned m_reflag_late   [         3];
+  int unsigned m_class_late    [         3] [NumClasses];
 
   // Statistics
   int unsigned flags_seen;
@@ -206,6 +209,12 @@ module tb_fairness #(
     m_fifo.delete();
     m_starve    = 1'b0;
     m_reflagged = '0;
+    for (int d = 0; d < 3; d++) begin
+      m_reflag_late[d] = 0;
+      for (int k = 0; k < NumClasses; k++) begin
+        m_class_late[d][k] = 0;
+      end
+    end
     for (int k = 0; k < NumClasses; k++) begin
       m_class_events[k] = '0;
       m_wait_prior[k]   = 0;
@@ -240,12 +249,12 @@ module tb_fairness #(
     flags_seen++;
     last_flag_cycle = cycle;
     if (pending_start) begin
-      m_reflagged++;
+      m_reflag_late[0]++;
       reflags_seen++;
     end else begin
       m_record[index]  = ev;
       m_pending[index] = 1'b1;
-      m_class_events[cls]++;
+      m_class_late[0][cls]++;
     end
   endfunction
 
@@ -313,6 +322,18 @@ module tb_fairness #(
       m_fifo.push_back(m_record[pick]);
       m_pending[pick] = 1'b0;
       entered++;
+    end
+
+    // Counters: the flags of two cycles ago land now
+    m_reflagged += word_t'(m_reflag_late[2]);
+    m_reflag_late[2] = m_reflag_late[1];
+    m_reflag_late[1] = m_reflag_late[0];
+    m_reflag_late[0] = 0;
+    for (int k = 0; k < NumClasses; k++) begin
+      m_class_events[k] += word_t'(m_class_late[2][k]);
+      m_class_late[2][k] = m_class_late[1][k];
+      m_class_late[1][k] = m_class_late[0][k];
+      m_class_late[0][k] = 0;
     end
 
     m_starve = any_flag;
@@ -563,6 +584,43 @@ module tb_fairness #(
     end
   endtask
 
+  // Counters show a flag of cycle c from c + 3. A wait and a hold flag in
+  // the same cycle c = x + limit + 1 and a second wait one cycle later.
+  task automatic test_counter_cycles();
+    int    x;
+    int    flag_cycle;
+    int    limit;
+    word_t start_count[NumClasses];
+
+    limit = 5;
+    map_by_lock_number();
+    set_limits(word_t'(limit), word_t'(limit));
+    idle(2);
+    for (int k = 0; k < NumClasses; k++) begin
+      start_count[k] = class_events[k];
+    end
+
+    start_wait(0, lock_of_class(1, 0), 11);
+    grant_lock(lock_of_class(2, 0), 1, 12);
+    x = cycle - 1;
+    tick();
+    start_wait(1, lock_of_class(1, 1), 13);
+    flag_cycle = x + limit + 1;
+
+    run_to(flag_cycle + 2);
+    check(class_events[1] == start_count[1] && class_events[2] == start_count[2],
+          "counter cycles: nothing counted in c + 2");
+    tick();
+    check(class_events[1] == start_count[1] + 1 && class_events[2] == start_count[2] + 1,
+          "counter cycles: wait and hold counted in c + 3");
+    tick();
+    check(class_events[1] == start_count[1] + 2 && class_events[2] == start_count[2] + 1,
+          "counter cycles: second wait counted one cycle later");
+    check(class_events[0] == start_count[0] && class_events[3] == start_count[3],
+          "counter cycles: other classes unchanged");
+    quiet();
+  endtask
+
   // A wait or hold ending in its exceeding cycle is flagged; one cycle
   // earlier it is not.
   task automatic test_boundaries();
@@ -776,8 +834,9 @@ module tb_fairness #(
 
   // The captured record keeps the first wait when the entry is reused.
   task automatic test_reuse();
-    int x;
-    int r;
+    int    x;
+    int    r;
+    word_t start_count;
 
     r = NumReq - 1;
     map_by_lock_number();
@@ -800,7 +859,13 @@ module tb_fairness #(
     grant_wait(r);
     tick();
     start_wait(r, 2, 78);
-    idle(8);
+    x           = cycle - 1;
+    start_count = reflagged;
+    run_to(x + 3 + 1 + 2);
+    check(reflagged == start_count, "reuse: REFLAGGED unchanged in c + 2");
+    tick();
+    check(reflagged == start_count + 1, "reuse: REFLAGGED counts the flag in c + 3");
+    run_to(x + 9);
     check(m_pending[r] && m_record[r].lock == 1 && m_record[r].ticket == 77,
           "reuse: model keeps the first wait");
     check(reflags_seen != 0, "reuse: second wait reflagged");
@@ -988,6 +1053,7 @@ module tb_fairness #(
     idle(3);
     test_wait_classes();
     test_hold_classes();
+    test_counter_cycles();
     test_boundaries();
     test_cancel();
     test_limit_change();
