@@ -178,6 +178,20 @@ module sau_fairness
     return {low[HalfW] ? high_less : high, low[HalfW-1:0]};
   endfunction
 
+  // Bound at or after a start, with the halves compared side by side,
+  // because synthesis otherwise chains the compare through all 32 bits
+  // behind the class select of the bound.
+  function automatic logic bound_reached(stamp_t bound, stamp_t start);
+    logic low_reached;
+    logic high_equal;
+    logic high_after;
+
+    low_reached = bound[HalfW-1:0] >= start[HalfW-1:0];
+    high_equal  = bound[StampW-1:HalfW] == start[StampW-1:HalfW];
+    high_after  = bound[StampW-1:HalfW] > start[StampW-1:HalfW];
+    return high_after || (high_equal && low_reached);
+  endfunction
+
   // ==========================================================================
   // Class map
   // ==========================================================================
@@ -273,6 +287,7 @@ module sau_fairness
   for (genvar l = 0; l < NumLocks; l++) begin : g_hold
     stamp_t bound;
     logic   bound_wrap;
+    logic   start_passed;
     logic   reached;
 
     assign held[l]    = lock_table_i[l].state == LOCK_HELD;
@@ -281,8 +296,8 @@ module sau_fairness
 
     // The start and the bound compare directly when both or neither lie
     // before a wrap. Otherwise only a start before the wrap has passed.
-    assign reached = (hold_wrap_q[l] == bound_wrap) ? (bound >= lock_table_i[l].hold_start) :
-                     hold_wrap_q[l];
+    assign start_passed = bound_reached(bound, lock_table_i[l].hold_start);
+    assign reached      = (hold_wrap_q[l] == bound_wrap) ? start_passed : hold_wrap_q[l];
 
     // Wrap of the stamp since the grant, up to this cycle
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -338,12 +353,13 @@ module sau_fairness
 
   wait_record_t [  NumReq-1:0] wait_record_q;
   hold_record_t [NumLocks-1:0] hold_record_q;
-  logic         [NumLocks-1:0] hold_raw_q;
-  stamp_t                      flag_stamp_q;
 
+  // A record follows its wait or hold while it is not pending, so its load
+  // does not wait for the flag compare. It keeps the values of the flag
+  // cycle because the pending bit is set at the end of that cycle.
   for (genvar r = 0; r < NumReq; r++) begin : g_wait_record
     always_ff @(posedge clk_i) begin
-      if (capture[r]) begin
+      if (!pending_q[r]) begin
         wait_record_q[r].lock   <= wait_entry_i[r].lock;
         wait_record_q[r].ticket <= wait_entry_i[r].ticket;
         wait_record_q[r].length <= wait_length_q[r];
@@ -351,29 +367,16 @@ module sau_fairness
     end
   end
 
-  // A hold record takes the start of the hold in its length field and turns
-  // it into the length in the cycle after, from the stamp of the flag cycle.
-  // This keeps the subtract off the capture and off the stamp fan-out.
-  always_ff @(posedge clk_i) begin
-    flag_stamp_q <= stamp_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_raw_q <= '0;
-    end else begin
-      hold_raw_q <= capture[NumItems-1:NumReq];
-    end
-  end
-
   for (genvar l = 0; l < NumLocks; l++) begin : g_hold_record
+    length_t length;
+
+    assign length = length_t'(split_subtract(stamp_i, lock_table_i[l].hold_start));
+
     always_ff @(posedge clk_i) begin
-      if (capture[NumReq+l]) begin
+      if (!pending_q[NumReq+l]) begin
         hold_record_q[l].ticket <= lock_table_i[l].serving;
         hold_record_q[l].owner  <= lock_table_i[l].owner;
-        hold_record_q[l].length <= lock_table_i[l].hold_start;
-      end else if (hold_raw_q[l]) begin
-        hold_record_q[l].length <= length_t'(split_subtract(flag_stamp_q, hold_record_q[l].length));
+        hold_record_q[l].length <= length;
       end
     end
   end
@@ -462,11 +465,8 @@ module sau_fairness
   logic   [  NumGroups-1:0]                group_any;
   logic   [  NumGroups-1:0]                group_first;
   event_t [  NumGroups-1:0]                group_event;
-  logic   [   NumItems-1:0]                raw;
   logic                                    any_pending;
   event_t                                  picked_event;
-  logic                                    picked_raw;
-  event_t                                  push_event;
   logic                                    push;
 
   assign pending_padded = PaddedItems'(pending_q);
@@ -514,8 +514,6 @@ module sau_fairness
 
   assign any_pending = |group_any;
   assign group_first = lowest_group(group_any);
-  assign raw         = {hold_raw_q, {NumReq{1'b0}}};
-  assign picked_raw  = |(picked & raw);
 
   always_comb begin
     picked_event = '0;
@@ -523,15 +521,6 @@ module sau_fairness
       if (group_first[g]) begin
         picked_event = picked_event | group_event[g];
       end
-    end
-  end
-
-  // A hold record picked in the cycle after its capture still holds the
-  // start of the hold.
-  always_comb begin
-    push_event = picked_event;
-    if (picked_raw) begin
-      push_event.length = flag_stamp_q - picked_event.length;
     end
   end
 
@@ -576,7 +565,7 @@ module sau_fairness
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      fifo_q[write_ptr_q] <= push_event;
+      fifo_q[write_ptr_q] <= picked_event;
     end
   end
 
@@ -618,10 +607,6 @@ module sau_fairness
   // Records
   assert property (@(posedge clk_i) disable iff (!rst_ni) (capture & pending_q) == '0)
   else $error("event record overwritten while pending");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (hold_raw_q & ~pending_q[NumItems-1:NumReq]) == '0)
-  else $error("hold record converted while not pending");
 
   // Starvation flag
   assert property (@(posedge clk_i) disable iff (!rst_ni) starve_o |-> $past(|flag))
