@@ -861,7 +861,9 @@ module tb_fairness #(
     start_wait(r, 2, 78);
     x           = cycle - 1;
     start_count = reflagged;
-    run_to(x + 3 + 1 + 2);
+
+    // Limit 3, so the flag cycle c is x + 4
+    run_to(x + 4 + 2);
     check(reflagged == start_count, "reuse: REFLAGGED unchanged in c + 2");
     tick();
     check(reflagged == start_count + 1, "reuse: REFLAGGED counts the flag in c + 3");
