@@ -230,12 +230,20 @@ banks in lock order and the class map and limits from ``sau_regs``. Each
 wait entry counts its own length and is compared in cycle ``c − 1`` against
 the limits and registered. For holds, four registers hold ``stamp − limit``
 per class for cycle ``c``, formed in ``c − 1``, and each lock compares its
-hold start against the bound of its class in ``c``. The result is qualified
-with the entry still being WAITING or HELD and not yet flagged, which sets
-``starve_o`` for ``c + 1`` and captures the event record. A hold record
-takes the hold start and turns it into the length in the next cycle. Records move into the event FIFO
-one per cycle by a two-level priority pick. The FIFO head, the counters and
-the event-logged pulse go to ``sau_regs``.
+hold start against the bound of its class in ``c``. The hold bounds and the
+per-lock compare are each split into two 16-bit halves that work side by
+side. The result is qualified with the entry still being WAITING or HELD
+and not yet flagged, which sets ``starve_o`` for ``c + 1`` and captures the
+event record. A record follows its item every cycle until it is pending, so
+the flag compare does not feed its load, and a hold record forms its length
+from the stamp directly. Records move into the event FIFO one per cycle by a
+two-level priority pick.
+
+The class and reflag counters are a three-stage pipeline. The flags of
+cycle ``c`` are registered as one vector per class and one for reflags, the
+vectors are summed in slices of 32 items at the end of ``c + 1``, and the
+slice sums are added into the 32-bit counters at the end of ``c + 2``. The
+FIFO head, the counters and the event-logged pulse go to ``sau_regs``.
 
 3.10 sau_fabric_if
 ------------------
