@@ -4,16 +4,22 @@
 # ============================================================================
 
 # ============================================================================
-# Design and constraints
+# Builds and units
 # ============================================================================
-SYNTH_TOP       ?= sau_cluster
-SYNTH_FILES     ?= rtl/sau_cluster.f
-SYNTH_SDC       ?= syn/sau_cluster.sdc
+# Build NAME has its top sau_NAME, its file list rtl/sau_NAME.f and its
+# constraints syn/sau_NAME.sdc, and writes into $(SYNTH_DIR)/NAME.
+SYNTH_BUILDS    ?= cluster fabric
 SYNTH_DIR       ?= $(or $(BUILD),build)/synth
 SYNTH_THREADS   ?= $(shell nproc)
 
-SYNTH_UNITS     ?= sau_ingress sau_mem_lane sau_lock_bank sau_waiter \
-                   sau_drain sau_resp sau_timebase sau_doorbell sau_regs
+# Kept as their own hierarchy, so slack and cell tables name them. A name
+# that the build does not hold stops the run, so the fabric interface is
+# kept in the fabric build only.
+SYNTH_UNITS        ?= sau_ingress sau_mem_lane sau_lock_bank sau_waiter \
+                      sau_drain sau_resp sau_timebase sau_doorbell sau_regs \
+                      sau_fairness
+SYNTH_UNITS_cluster =
+SYNTH_UNITS_fabric  = sau_fabric_if
 
 # ============================================================================
 # ASAP7 slow corner
@@ -34,54 +40,72 @@ SYNTH_LIBS       = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 SYNTH_DONT_USE  ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_REPORTS    = results.rpt worst_slack.rpt tns.rpt endpoints.rpt \
-                   paths.rpt unit_slack.rpt cells.rpt units.rpt
+                   paths.rpt unit_slack.rpt unit_paths.rpt cells.rpt units.rpt
 
 # ============================================================================
 # Synthesis
 # ============================================================================
-.PHONY: synth
+SYNTH_TARGETS    = $(addprefix synth-,$(SYNTH_BUILDS))
 
+.PHONY: synth $(SYNTH_TARGETS)
+
+# Every build runs, also after one has failed, and each one must leave its
+# own full set of reports.
 synth:
+	@failed=""; \
+	for build in $(SYNTH_BUILDS); do \
+	  $(MAKE) --no-print-directory synth-$$build || failed="$$failed $$build"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi; \
+	echo "synth: $(SYNTH_BUILDS) done, summaries in $(SYNTH_DIR)/*/summary.txt"
+
+$(SYNTH_TARGETS): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(SYNTH_DIR)
-	@rm -f $(addprefix $(SYNTH_DIR)/,$(SYNTH_REPORTS) $(SYNTH_TOP).v summary.txt)
-	@sha256sum $(SYNTH_SDC) $$(grep -v '^\s*\(#\|//\|$$\)' $(SYNTH_FILES)) > $(SYNTH_DIR)/sources.sha256
+	@test -f rtl/sau_$*.f && test -f syn/sau_$*.sdc || { echo "synth: no build $*"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)/$*
+	@rm -f $(addprefix $(SYNTH_DIR)/$*/,$(SYNTH_REPORTS) sau_$*.v summary.txt)
+	@sha256sum syn/sau_$*.sdc $$(grep -v '^\s*\(#\|//\|$$\)' rtl/sau_$*.f) > $(SYNTH_DIR)/$*/sources.sha256
+	@echo "synth: sau_$* into $(SYNTH_DIR)/$*"
 	@start=$$(date +%s); \
 	$(SYNTH) tools/synth.tcl \
-	  -top      '$(SYNTH_TOP)' \
-	  -files    '$(SYNTH_FILES)' \
-	  -sdc      '$(SYNTH_SDC)' \
-	  -out      '$(SYNTH_DIR)' \
+	  -top      'sau_$*' \
+	  -files    'rtl/sau_$*.f' \
+	  -sdc      'syn/sau_$*.sdc' \
+	  -out      '$(SYNTH_DIR)/$*' \
 	  -threads  '$(SYNTH_THREADS)' \
 	  -libs     '$(SYNTH_LIBS)' \
 	  -dont_use '$(SYNTH_DONT_USE)' \
-	  -units    '$(SYNTH_UNITS)' \
-	  > $(SYNTH_DIR)/synth.log 2>&1; \
+	  -units    '$(SYNTH_UNITS) $(SYNTH_UNITS_$*)' \
+	  > $(SYNTH_DIR)/$*/synth.log 2>&1; \
 	status=$$?; \
-	echo "run time $$(( $$(date +%s) - start )) s" > $(SYNTH_DIR)/run_time.rpt; \
+	echo "run time $$(( $$(date +%s) - start )) s" > $(SYNTH_DIR)/$*/run_time.rpt; \
 	if [ $$status -ne 0 ]; then \
-	  tail -n 20 $(SYNTH_DIR)/synth.log; \
-	  echo "synth: synthesis failed ($$status), see $(SYNTH_DIR)/synth.log"; \
+	  tail -n 20 $(SYNTH_DIR)/$*/synth.log; \
+	  echo "synth: synthesis of sau_$* failed ($$status), see $(SYNTH_DIR)/$*/synth.log"; \
 	  exit 1; \
 	fi
-	@for report in $(SYNTH_REPORTS) $(SYNTH_TOP).v; do \
-	  test -s $(SYNTH_DIR)/$$report || { echo "synth: $$report is missing"; exit 1; }; \
+	@for report in $(SYNTH_REPORTS) sau_$*.v; do \
+	  test -s $(SYNTH_DIR)/$*/$$report || { echo "synth: sau_$* $$report is missing"; exit 1; }; \
 	done
-	@grep -q 'slack'    $(SYNTH_DIR)/worst_slack.rpt || { echo "synth: no worst slack"; exit 1; }
-	@grep -q 'Endpoint' $(SYNTH_DIR)/endpoints.rpt   || { echo "synth: no path list"; exit 1; }
-	@grep -q '^total '  $(SYNTH_DIR)/units.rpt       || { echo "synth: no unit counts"; exit 1; }
+	@grep -q 'slack'    $(SYNTH_DIR)/$*/worst_slack.rpt || { echo "synth: sau_$* has no worst slack"; exit 1; }
+	@grep -q 'Endpoint' $(SYNTH_DIR)/$*/endpoints.rpt   || { echo "synth: sau_$* has no path list"; exit 1; }
+	@grep -q '^total '  $(SYNTH_DIR)/$*/units.rpt       || { echo "synth: sau_$* has no unit counts"; exit 1; }
+	@grep -q 'slack'    $(SYNTH_DIR)/$*/unit_paths.rpt  || { echo "synth: sau_$* has no unit paths"; exit 1; }
+	@for unit in $(SYNTH_UNITS) $(SYNTH_UNITS_$*); do \
+	  grep -q "^$$unit " $(SYNTH_DIR)/$*/units.rpt || { echo "synth: sau_$* has no cell count for $$unit"; exit 1; }; \
+	done
 	@{ \
-	  echo "== $(SYNTH_TOP) at $(SYNTH_SDC), ASAP7 RVT slow corner"; \
-	  cat $(SYNTH_DIR)/run_time.rpt; \
+	  echo "== sau_$* at syn/sau_$*.sdc, ASAP7 RVT slow corner"; \
+	  cat $(SYNTH_DIR)/$*/run_time.rpt; \
 	  echo "== layout estimate"; \
-	  grep -h 'FLOW-04[0-2]' $(SYNTH_DIR)/synth.log; \
+	  grep -h 'FLOW-04[0-2]' $(SYNTH_DIR)/$*/synth.log; \
 	  echo "== netlist timing, ideal clock, before repair"; \
-	  cat $(SYNTH_DIR)/worst_slack.rpt $(SYNTH_DIR)/tns.rpt; \
+	  cat $(SYNTH_DIR)/$*/worst_slack.rpt $(SYNTH_DIR)/$*/tns.rpt; \
 	  echo "== ten worst endpoints"; \
-	  cat $(SYNTH_DIR)/endpoints.rpt; \
+	  cat $(SYNTH_DIR)/$*/endpoints.rpt; \
 	  echo "== worst endpoint per unit"; \
-	  cat $(SYNTH_DIR)/unit_slack.rpt; \
+	  cat $(SYNTH_DIR)/$*/unit_slack.rpt; \
 	  echo "== cells per unit"; \
-	  cat $(SYNTH_DIR)/units.rpt; \
-	} > $(SYNTH_DIR)/summary.txt
-	@cat $(SYNTH_DIR)/summary.txt
+	  cat $(SYNTH_DIR)/$*/units.rpt; \
+	} > $(SYNTH_DIR)/$*/summary.txt
+	@cat $(SYNTH_DIR)/$*/summary.txt

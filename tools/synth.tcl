@@ -132,6 +132,16 @@ foreach group [dict keys $unit_worst] {
 }
 close $channel
 
+# Full worst path of each unit, to show how much of it lies in the unit
+close [open $out/unit_paths.rpt w]
+foreach group [dict keys $unit_worst] {
+  lassign [dict get $unit_worst $group] slack start end
+  set channel [open $out/unit_paths.rpt a]
+  puts $channel "== $group"
+  close $channel
+  report_checks -to [list $end] -digits 1 >> $out/unit_paths.rpt
+}
+
 # ============================================================================
 # Cell count per unit
 # ============================================================================
