@@ -1,0 +1,71 @@
+# ============================================================================
+# sau_fabric.sdc
+# Timing constraints of the fabric build
+# ============================================================================
+
+# ============================================================================
+# Clock
+# ============================================================================
+# ASAP7 libraries count time in picoseconds
+set clock_period 2222
+
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# ============================================================================
+# Port budgets
+# ============================================================================
+# The interconnect's channel ends, the L2 and the APB master are taken to
+# launch from their own registers and to capture into registers, with a
+# cluster-wide wire on the way. They get 30% of the period at most and at
+# least the 5% of a bare clock-to-output time, as in the cluster build.
+set input_max  [expr {0.30 * $clock_period}]
+set input_min  [expr {0.05 * $clock_period}]
+set output_max [expr {0.30 * $clock_period}]
+set output_min [expr {0.05 * $clock_period}]
+
+set data_inputs [get_ports {
+  req_rst_ni
+  fab_req_valid_i
+  fab_req_i
+  fab_rsp_ready_i
+  drain_ack_i
+  frame_pulse_i
+  psel_i
+  penable_i
+  pwrite_i
+  paddr_i
+  pwdata_i
+  pstrb_i
+  pprot_i
+}]
+
+set data_outputs [get_ports {
+  fab_req_ready_o
+  fab_rsp_valid_o
+  fab_rsp_o
+  drain_req_o
+  db_irq_o
+  sup_irq_o
+  starve_o
+  prdata_o
+  pready_o
+  pslverr_o
+}]
+
+# Inputs
+set_input_delay  -clock clk_i -max $input_max  $data_inputs
+set_input_delay  -clock clk_i -min $input_min  $data_inputs
+
+# Outputs
+set_output_delay -clock clk_i -max $output_max $data_outputs
+set_output_delay -clock clk_i -min $output_min $data_outputs
+
+# ============================================================================
+# Exceptions
+# ============================================================================
+# The block reset is asserted asynchronously, and before placement its net
+# is one unbuffered wire to every flop, so a timed path from rst_ni would
+# only report that fan-out. It therefore gets no port delay and is cut here.
+# The release must be timed as recovery and removal after the reset tree is
+# built, which this cut does not cover.
+set_false_path -from [get_ports rst_ni]
