@@ -83,11 +83,14 @@ module sau_fabric_if
 
   // Sources beyond the configured count are treated as held in reset
   logic [SourceSpace-1:0] source_off;
+  logic [SourceSpace-1:0] source_off_next;
 
   always_comb begin
-    source_off = '1;
+    source_off      = '1;
+    source_off_next = '1;
     for (int unsigned s = 0; s < NumReq; s++) begin
-      source_off[s] = in_reset_q[s];
+      source_off[s]      = in_reset_q[s];
+      source_off_next[s] = !req_rst_ni[s];
     end
   end
 
@@ -100,6 +103,12 @@ module sau_fabric_if
   logic         [ Depth-1:0][   TagW-1:0] entry_tag_q;
   req_t         [ Depth-1:0]              entry_req_q;
   sau_status_e  [ Depth-1:0]              entry_status_q;
+
+  // Reset flag of each entry's source
+  // Registered per entry from the reset inputs, so the response pick and the
+  // flush start from a flop instead of a 32-way select behind the source
+  // field. It equals source_off of the entry's source in every cycle.
+  logic         [ Depth-1:0]              entry_off_q;
 
   // ==========================================================================
   // Allocation
@@ -356,7 +365,7 @@ module sau_fabric_if
       fab_rsp_t transfer;
 
       // A response of a source in reset is freed, not offered
-      cand[e]             = (entry_state_q[e] == ENT_DONE) && !source_off[entry_source_q[e]];
+      cand[e]             = (entry_state_q[e] == ENT_DONE) && !entry_off_q[e];
 
       transfer            = '0;
       transfer.kind       = FAB_RSP;
@@ -438,7 +447,21 @@ module sau_fabric_if
     end
     for (int unsigned e = 0; e < Depth; e++) begin
       entry_sent[e]  = rsp_fire && sel[e];
-      entry_flush[e] = source_off[entry_source_q[e]] && !(held_q && held_sel_q[e]);
+      entry_flush[e] = entry_off_q[e] && !(held_q && held_sel_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_off_q <= '1;
+    end else begin
+      for (int unsigned e = 0; e < Depth; e++) begin
+        if (alloc && alloc_onehot[e]) begin
+          entry_off_q[e] <= source_off_next[fab_req_i.source];
+        end else begin
+          entry_off_q[e] <= source_off_next[entry_source_q[e]];
+        end
+      end
     end
   end
 
@@ -507,6 +530,11 @@ module sau_fabric_if
 
   assert property ((done_mark & take_mark) == '0)
   else $error("entry issued and answered in one cycle");
+
+  for (genvar e = 0; e < Depth; e++) begin : g_entry_check
+    assert property (entry_off_q[e] == source_off[entry_source_q[e]])
+    else $error("reset flag of entry %0d differs from its source", e);
+  end
 
   for (genvar s = 0; s < NumReq; s++) begin : g_source_check
     assert property (done[s] |-> !in_reset_q[s] && list_valid_q[s]
