@@ -31,7 +31,6 @@ module sau_timebase
   logic [CycleW-1:0] cycle_q;
   logic [FrameW-1:0] time_frame;
   logic [CycleW-1:0] time_cycle;
-  logic [FrameW-1:0] time_frame_plus;
   logic              cycle_wrap;
   logic [FrameW-1:0] frame_d;
 
@@ -49,15 +48,24 @@ module sau_timebase
 
   // Next count
   // The frame half counts on its own carry, so the cycle half never sees
-  // the 41-bit increment.
-  assign time_frame_plus = time_frame + 1'b1;
-  assign cycle_wrap      = &time_cycle;
+  // the 41-bit increment. Both increments start from the count registers,
+  // not from time_o, whose net fans out to every doorbell compare, and the
+  // reload picks among the results last. In a reload cycle the cycle count
+  // is zero, so the frame only takes frame_plus_q.
+  logic [FrameW-1:0] frame_next;
+  logic [FrameW-1:0] frame_plus_next;
+
+  assign frame_next      = frame_q + 1'b1;
+  assign frame_plus_next = frame_plus_q + 1'b1;
+  assign cycle_wrap      = &cycle_q;
 
   always_comb begin
-    if (cycle_wrap) begin
-      frame_d = time_frame_plus;
+    if (reload_q) begin
+      frame_d = frame_plus_q;
+    end else if (cycle_wrap) begin
+      frame_d = frame_next;
     end else begin
-      frame_d = time_frame;
+      frame_d = frame_q;
     end
   end
 
@@ -70,8 +78,8 @@ module sau_timebase
     end else begin
       reload_q     <= frame_pulse_i;
       frame_q      <= frame_d;
-      frame_plus_q <= time_frame_plus;
-      cycle_q      <= time_cycle + 1'b1;
+      frame_plus_q <= reload_q ? frame_plus_next : frame_next;
+      cycle_q      <= reload_q ? CycleW'(1) : cycle_q + 1'b1;
     end
   end
 
