@@ -50,7 +50,16 @@ module sau_fabric_if
   localparam int unsigned EntryW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned NumCand = Depth + NumBanks;
   localparam int unsigned FabRspW = $bits(fab_rsp_t);
+  localparam int unsigned PickW = 8;
+  localparam int unsigned PickGroups = (NumCand + PickW - 1) / PickW;
+  localparam int unsigned PickPadW = PickGroups * PickW;
   localparam int unsigned SourceSpace = 1 << SourceW;
+
+  typedef struct packed {
+    logic                any;
+    logic [PickPadW-1:0] first;
+    logic [PickPadW-1:0] after;
+  } pick_t;
 
   typedef enum logic [1:0] {
     ENT_FREE   = 2'd0,
@@ -352,6 +361,8 @@ module sau_fabric_if
   logic [NumCand-1:0]              cand;
   logic [NumCand-1:0]              arb_req;
   logic [NumCand-1:0]              arb_grant;
+  logic [NumCand-1:0]              arb_after;
+  logic [NumCand-1:0]              arb_mask_q;
   logic [NumCand-1:0]              sel;
   logic [NumCand-1:0][FabRspW-1:0] cand_bits;
   logic [FabRspW-1:0]              out_bits;
@@ -392,14 +403,56 @@ module sau_fabric_if
 
   assign arb_req = held_q ? '0 : cand;
 
-  sau_rr_arb #(
-    .NumReq(NumCand)
-  ) u_rsp_arb (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (arb_req),
-    .grant_o(arb_grant)
-  );
+  // Round robin pick
+  // The search starts after the last candidate picked, as a plain round robin
+  // does, but finds the first request in two levels, in groups of PickW and
+  // then among the groups. A flat search over all candidates was built as one
+  // chain through every candidate and missed the clock.
+  function automatic pick_t pick_first(logic [PickPadW-1:0] request);
+    logic  [PickGroups-1:0] group_any;
+    logic  [PickGroups-1:0] group_before;
+    logic  [  PickPadW-1:0] lower;
+    pick_t                  result;
+
+    for (int unsigned g = 0; g < PickGroups; g++) begin
+      group_any[g] = |request[g*PickW+:PickW];
+    end
+
+    group_before[0] = 1'b0;
+    for (int unsigned g = 1; g < PickGroups; g++) begin
+      group_before[g] = group_before[g-1] || group_any[g-1];
+    end
+
+    for (int unsigned g = 0; g < PickGroups; g++) begin
+      lower[g*PickW] = 1'b0;
+      for (int unsigned i = 1; i < PickW; i++) begin
+        lower[g*PickW+i] = lower[g*PickW+i-1] || request[g*PickW+i-1];
+      end
+    end
+
+    result.any = |group_any;
+    for (int unsigned k = 0; k < PickPadW; k++) begin
+      result.first[k] = request[k] && !lower[k] && !group_before[k/PickW];
+      result.after[k] = lower[k] || group_before[k/PickW];
+    end
+    return result;
+  endfunction
+
+  pick_t pick_masked;
+  pick_t pick_all;
+
+  assign pick_masked = pick_first(PickPadW'(arb_req & arb_mask_q));
+  assign pick_all    = pick_first(PickPadW'(arb_req));
+  assign arb_grant   = pick_masked.any ? NumCand'(pick_masked.first) : NumCand'(pick_all.first);
+  assign arb_after   = pick_masked.any ? NumCand'(pick_masked.after) : NumCand'(pick_all.after);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arb_mask_q <= '1;
+    end else if (pick_all.any) begin
+      arb_mask_q <= arb_after;
+    end
+  end
 
   assign sel             = held_q ? held_sel_q : arb_grant;
   assign fab_rsp_valid_o = held_q || (cand != '0);
@@ -527,6 +580,12 @@ module sau_fabric_if
 
   assert property (fab_rsp_valid_o |-> $onehot(sel))
   else $error("response channel select not one-hot");
+
+  assert property ((arb_grant & ~arb_req) == '0)
+  else $error("response pick without a candidate");
+
+  assert property ((arb_req != '0) |-> $onehot(arb_grant))
+  else $error("candidates left without a pick");
 
   assert property ((done_mark & take_mark) == '0)
   else $error("entry issued and answered in one cycle");
