@@ -29,7 +29,8 @@ test-fab:
 # Verilator
 # ============================================================================
 $(FAB_VL_BIN): $(FAB_FILES) $(wildcard rtl/*.sv rtl/*.f rtl/asap7/*.sv) \
-               dv/tb/sau_fab_model_pkg.sv dv/tb/sau_fab_env_pkg.sv dv/tb/tb_fabric.sv
+               dv/tb/sau_tb_types_pkg.sv dv/tb/sau_ref_model_pkg.sv dv/tb/sau_fab_env_pkg.sv \
+               dv/tb/tb_fabric.sv
 	@mkdir -p $(FAB_VL_DIR)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_fabric \
 	  -f $(FAB_FILES) -Mdir $(FAB_VL_DIR)/obj -o vtb -j $(FAB_JOBS) \

@@ -6,10 +6,11 @@
 // ============================================================================
 // Constants
 // ============================================================================
-localparam int unsigned NumLocks      = 256;
-localparam int unsigned NumWords      = 4096;
-localparam int unsigned DoorbellCount = 32;
-localparam int unsigned QuietCycles   = 8;
+localparam int unsigned NumLocks      = TbCfg.num_locks;
+localparam int unsigned NumWords      = TbCfg.num_mem_banks * TbCfg.words_per_bank;
+localparam int unsigned NumLanes      = TbCfg.num_mem_banks * TbCfg.lanes_per_bank;
+localparam int unsigned DoorbellCount = TbCfg.doorbells_per_core;
+localparam int unsigned QuietCycles   = TbCfg.drain_quiet_cycles;
 
 // APB register offsets
 localparam logic [11:0] RegId         = 12'h000;

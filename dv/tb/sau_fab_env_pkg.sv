@@ -5,11 +5,13 @@
 package sau_fab_env_pkg;
 
   import sau_pkg::*;
-  import sau_fab_model_pkg::*;
+  import sau_tb_types_pkg::*;
+  import sau_ref_model_pkg::*;
 
   // ==========================================================================
   // Constants
   // ==========================================================================
+  localparam int unsigned NumSources    = NumReq;
   localparam int unsigned NumLocks      = 256;
   localparam int unsigned NumWords      = 4096;
   localparam int unsigned NumTags       = 64;
@@ -198,7 +200,7 @@ package sau_fab_env_pkg;
 
   class sau_fab_scoreboard;
 
-    sau_fab_model    model;
+    sau_ref_model    model;
     bit              enabled [GRP_COUNT];
     string           group_name [GRP_COUNT];
     longint unsigned passed;
@@ -253,7 +255,7 @@ package sau_fab_env_pkg;
     function void compare(longint cycle, sau_fab_in_t in, sau_fab_out_t out);
       sau_fab_out_t expected;
 
-      expected = model.predict(in);
+      expected = model.predict_channel(in);
       compared_cycles++;
 
       if (enabled[GRP_READY])
@@ -289,7 +291,7 @@ package sau_fab_env_pkg;
       held_valid        = in.rst_n === 1'b1 && out.rsp_valid === 1'b1 && in.rsp_ready !== 1'b1;
       held_rsp          = out.rsp;
 
-      model.step(in, out);
+      model.step_channel(in, out);
     endfunction
 
     // Valid while anything is pending, every transfer one of the pending

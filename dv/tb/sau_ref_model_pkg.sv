@@ -1,6 +1,6 @@
 // ============================================================================
 // sau_ref_model_pkg.sv
-// Cycle-predicting reference model of the cluster build
+// Cycle-predicting reference model of both builds
 // ============================================================================
 package sau_ref_model_pkg;
 
@@ -8,27 +8,12 @@ package sau_ref_model_pkg;
   import sau_tb_types_pkg::*;
 
   // ==========================================================================
-  // Build constants
+  // Fixed timing and register map
   // ==========================================================================
-  localparam sau_cfg_t Cfg           = SauClusterCfg;
-  localparam int       ReqCount      = Cfg.num_req;
-  localparam int       CoreCount     = Cfg.num_cores;
-  localparam int       LockCount     = Cfg.num_locks;
-  localparam int       LockBanks     = Cfg.num_lock_banks;
-  localparam int       LaneCount     = Cfg.num_mem_banks * Cfg.lanes_per_bank;
-  localparam int       WordCount     = Cfg.num_mem_banks * Cfg.words_per_bank;
-  localparam int       DoorbellCount = Cfg.doorbells_per_core;
-  localparam int       ClassCount    = Cfg.num_classes;
-  localparam int       PortDepth     = Cfg.port_queue_depth;
-  localparam int       ReleaseDepth  = Cfg.release_queue_depth;
-  localparam int       EventDepth    = Cfg.event_fifo_depth;
-  localparam longint   QuietCycles   = longint'(Cfg.drain_quiet_cycles);
-  localparam longint   AgeSaturate   = 64'd1 << Cfg.age_bits;
-  localparam longint   Latency       = 4;
-  localparam longint   MemExecute    = 3;
-  localparam int       Supervisor    = ReqCount;
+  localparam longint   Latency        = 4;
+  localparam longint   MemExecute     = 3;
+  localparam longint   CountDelay     = 0;
 
-  // Register offsets
   localparam int       RegId          = 'h000;
   localparam int       RegConfig      = 'h004;
   localparam int       RegCtrl        = 'h008;
@@ -49,24 +34,27 @@ package sau_ref_model_pkg;
   localparam int       RegClassMap    = 'h100;
 
   localparam logic [31:0] IdValue     = 32'h5341_0100;
-  localparam logic [31:0] ConfigValue = {7'd0, Cfg.fabric, 4'd0, 4'(Cfg.num_lock_banks),
-                                         8'(Cfg.num_cores), 8'(Cfg.num_req)};
+
+  // Pending channel transfer with no table entry
+  localparam int       Message        = -1;
 
   // ==========================================================================
   // Model records
   // ==========================================================================
-  // Request waiting in its port queue
+  // Request waiting in its port queue; slot is the fabric table entry
   typedef struct {
     sau_req_t    req;
     sau_target_e target;
     sau_status_e error;
     longint      head_since;
+    int          slot;
   } port_entry_t;
 
   // Accepted request until its response cycle
   typedef struct {
     longint      accepted;
     longint      due;
+    int          slot;
     sau_target_e target;
     sau_status_e status;
     logic [63:0] data;
@@ -142,21 +130,113 @@ package sau_ref_model_pkg;
     longint length;
   } fair_event_t;
 
+  // Counter increment on its way to CLASS_EVENTS or REFLAGGED
+  typedef struct {
+    longint due;
+    int     event_class;
+    bit     reflag;
+  } count_update_t;
+
   typedef enum bit [1:0] {
     CMD_IDLE     = 2'd0,
     CMD_OFFERED  = 2'd1,
     CMD_ACCEPTED = 2'd2
   } cmd_state_e;
 
+  typedef enum bit [1:0] {
+    SLOT_FREE   = 2'd0,
+    SLOT_TABLE  = 2'd1,
+    SLOT_ISSUED = 2'd2
+  } slot_state_e;
+
+  // Fabric table entry, from the channel handshake until its response leaves
+  typedef struct {
+    slot_state_e state;
+    int          source;
+    logic [5:0]  tag;
+    sau_req_t    req;
+    longint      arrival;
+  } slot_t;
+
+  // Transfer waiting for the response channel. Data read from a memory word
+  // never written is unknown and matches anything.
+  typedef struct {
+    sau_fab_rsp_t rsp;
+    bit           known;
+    bit           presented;
+    int           slot;
+    int           bank;
+    longint       since;
+  } pending_t;
+
   // ==========================================================================
   // Model
   // ==========================================================================
-  class sau_ref_model;
+  // Cfg.fabric selects the front end, either the request and response ports
+  // with the broadcast bus or the fabric channels with their table and grant
+  // messages.
+  class sau_ref_model #(sau_cfg_t Cfg = TbCfg);
+
+    // ========================================================================
+    // Build constants
+    // ========================================================================
+    localparam bit        Fabric        = Cfg.fabric;
+    localparam int        ReqCount      = Cfg.num_req;
+    localparam int        CoreCount     = Cfg.num_cores;
+    localparam int        LockCount     = Cfg.num_locks;
+    localparam int        LockBanks     = Cfg.num_lock_banks;
+    localparam int        LaneCount     = Cfg.num_mem_banks * Cfg.lanes_per_bank;
+    localparam int        WordCount     = Cfg.num_mem_banks * Cfg.words_per_bank;
+    localparam int        DoorbellCount = Cfg.doorbells_per_core;
+    localparam int        ClassCount    = Cfg.num_classes;
+    localparam int        PortDepth     = Cfg.port_queue_depth;
+    localparam int        ReleaseDepth  = Cfg.release_queue_depth;
+    localparam int        EventDepth    = Cfg.event_fifo_depth;
+    localparam int        TableDepth    = Cfg.fabric_table_depth;
+    localparam longint    QuietCycles   = longint'(Cfg.drain_quiet_cycles);
+    localparam longint    AgeSaturate   = 64'd1 << Cfg.age_bits;
+    localparam int        Supervisor    = ReqCount;
+
+    // A reduced build maps the class registers of its own locks only, and
+    // its enable masks hold one bit per doorbell.
+    localparam int        ClassMapRegs  = (LockCount + 15) / 16;
+    localparam bit [31:0] DoorbellMask  = 32'((64'd1 << DoorbellCount) - 1);
+
+    localparam logic [31:0] ConfigValue = {7'd0, Cfg.fabric, 4'd0, 4'(Cfg.num_lock_banks),
+                                           8'(Cfg.num_cores), 8'(Cfg.num_req)};
+
+    typedef sau_snapshot#(Cfg)::ports_in_t    ports_in_t;
+    typedef sau_snapshot#(Cfg)::ports_out_t   ports_out_t;
+    typedef sau_snapshot#(Cfg)::channel_in_t  channel_in_t;
+    typedef sau_snapshot#(Cfg)::channel_out_t channel_out_t;
+
+    // Inputs of one clock edge, for either front end. The fabric channel
+    // carries the outputs seen in the cycle, which tell which transfer left.
+    typedef struct packed {
+      logic                          rst_n;
+      logic [ReqCount-1:0]           req_rst_n;
+      logic [ReqCount-1:0]           drain_ack;
+      logic                          frame_pulse;
+      logic                          psel;
+      logic                          penable;
+      logic                          pwrite;
+      logic [11:0]                   paddr;
+      logic [31:0]                   pwdata;
+      logic [ReqCount-1:0]           port_valid;
+      sau_req_t [ReqCount-1:0]       port_req;
+      logic                          chan_valid;
+      sau_fab_req_t                  chan_req;
+      logic                          chan_ready;
+      logic                          rsp_ready;
+      logic                          rsp_valid;
+      sau_fab_rsp_t                  rsp_seen;
+    } edge_in_t;
 
     // Statistics
     longint unsigned cycle;
     longint unsigned atomics_done;
-    longint unsigned grants, broadcasts, refusals;
+    longint unsigned grants, broadcasts, messages, refusals;
+    longint unsigned discarded, transfers, peak_table;
 
     // Cycle bookkeeping
     protected longint now;
@@ -168,6 +248,11 @@ package sau_ref_model_pkg;
     protected flight_t     flight_q [ReqCount][$];
     protected int          lane_next [LaneCount];
     protected int          db_next;
+
+    // Fabric table and response channel
+    protected slot_t       slots [TableDepth];
+    protected pending_t    pending [$];
+    protected bit          message_full [LockBanks];
 
     // Synchronization memory
     protected bit [63:0] mem       [WordCount];
@@ -207,9 +292,10 @@ package sau_ref_model_pkg;
     protected bit [1:0]        irq_set_now;
     protected bit [31:0]       wait_limit   [ClassCount];
     protected bit [31:0]       hold_limit   [ClassCount];
-    protected bit [31:0]       class_map    [LockCount/16];
+    protected bit [31:0]       class_map    [ClassMapRegs];
     protected bit [31:0]       class_events [ClassCount];
     protected bit [31:0]       reflagged;
+    protected count_update_t   counts_due [$];
     protected bit [31:0]       time_hi;
     protected sau_status_e     cmd_status;
     protected sau_lock_entry_t inspect;
@@ -233,7 +319,7 @@ package sau_ref_model_pkg;
     protected fair_event_t events [$];
     protected bit [31:0]   wait_limit_prior [ClassCount];
     protected bit [31:0]   hold_limit_prior [ClassCount];
-    protected bit [31:0]   class_map_prior  [LockCount/16];
+    protected bit [31:0]   class_map_prior  [ClassMapRegs];
     protected bit          starve_reg;
 
     // ========================================================================
@@ -244,7 +330,11 @@ package sau_ref_model_pkg;
       atomics_done = 0;
       grants       = 0;
       broadcasts   = 0;
+      messages     = 0;
       refusals     = 0;
+      discarded    = 0;
+      transfers    = 0;
+      peak_table   = 0;
       now          = 0;
       rel_id       = 0;
       foreach (mem[w]) begin
@@ -273,6 +363,9 @@ package sau_ref_model_pkg;
       foreach (lane_next[i]) lane_next[i] = 0;
       db_next = 0;
       mem_q.delete();
+      foreach (slots[i]) slots[i].state = SLOT_FREE;
+      pending.delete();
+      foreach (message_full[b]) message_full[b] = 1'b0;
 
       foreach (locks[l]) begin
         locks[l]        = '0;
@@ -298,8 +391,8 @@ package sau_ref_model_pkg;
       end
       db_evt = '{default: 0};
 
-      ctrl       = '0;
-      irq_status = '0;
+      ctrl        = '0;
+      irq_status  = '0;
       irq_set_now = '0;
       foreach (wait_limit[i]) begin
         wait_limit[i]       = '0;
@@ -313,6 +406,7 @@ package sau_ref_model_pkg;
         class_map_prior[i] = '0;
       end
       reflagged    = '0;
+      counts_due.delete();
       time_hi      = '0;
       cmd_status   = ST_OK;
       inspect      = '0;
@@ -333,6 +427,8 @@ package sau_ref_model_pkg;
     // ========================================================================
     // Decode
     // ========================================================================
+    // A memory address past the words of a reduced build is out of range, as
+    // addr[15] is past the 32 KiB of the full build.
     protected function void decode(sau_req_t req, output sau_target_e target,
                                    output sau_status_e error);
       logic [4:0] op;
@@ -340,7 +436,7 @@ package sau_ref_model_pkg;
       target = TGT_ERR;
       error  = ST_OK;
       if (is_mem_op(sau_op_e'(op))) begin
-        if (req.addr[15]) error = ST_RANGE;
+        if (req.addr[15] || int'(req.addr[14:3]) >= WordCount) error = ST_RANGE;
         else if (req.size64 ? (req.addr[2:0] != 3'd0) : (req.addr[1:0] != 2'd0))
           error = ST_MISALIGNED;
         else target = TGT_MEM;
@@ -358,8 +454,14 @@ package sau_ref_model_pkg;
       end
     endfunction
 
+    // Lanes are numbered by the low word bits, as w[2:0] numbers the eight
+    // lanes of the full build.
+    protected function int word_of(sau_req_t req);
+      return int'(req.addr[14:3]);
+    endfunction
+
     protected function int lane_of(sau_req_t req);
-      return int'(req.addr[5:3]);
+      return word_of(req) % LaneCount;
     endfunction
 
     protected function int lock_bank_of(int lock);
@@ -373,35 +475,103 @@ package sau_ref_model_pkg;
     endfunction
 
     // ========================================================================
+    // Front ends
+    // ========================================================================
+    protected function edge_in_t from_ports(ports_in_t in);
+      edge_in_t e;
+      e             = '0;
+      e.rst_n       = in.rst_n;
+      e.req_rst_n   = in.req_rst_n;
+      e.drain_ack   = in.drain_ack;
+      e.frame_pulse = in.frame_pulse;
+      e.psel        = in.psel;
+      e.penable     = in.penable;
+      e.pwrite      = in.pwrite;
+      e.paddr       = in.paddr;
+      e.pwdata      = in.pwdata;
+      e.port_valid  = in.req_valid;
+      e.port_req    = in.req;
+      return e;
+    endfunction
+
+    protected function edge_in_t from_channel(channel_in_t in, channel_out_t seen);
+      edge_in_t e;
+      e             = '0;
+      e.rst_n       = in.rst_n;
+      e.req_rst_n   = in.req_rst_n;
+      e.drain_ack   = in.drain_ack;
+      e.frame_pulse = in.frame_pulse;
+      e.psel        = in.psel;
+      e.penable     = in.penable;
+      e.pwrite      = in.pwrite;
+      e.paddr       = in.paddr;
+      e.pwdata      = in.pwdata;
+      e.chan_valid  = in.req_valid;
+      e.chan_req    = in.req;
+      e.chan_ready  = seen.req_ready;
+      e.rsp_ready   = in.rsp_ready;
+      e.rsp_valid   = seen.rsp_valid;
+      e.rsp_seen    = seen.rsp;
+      return e;
+    endfunction
+
+    // ========================================================================
     // Outputs
     // ========================================================================
-    function sau_tb_types_pkg::sau_cycle_out_t predict(sau_tb_types_pkg::sau_cycle_in_t in);
-      sau_cycle_out_t out;
-      bit             start_cmd;
+    // spec: every output, APB included, is low while rst_ni is low.
+    function ports_out_t predict(ports_in_t in);
+      ports_out_t out;
       out = '0;
-
-      // spec: every output, APB included, is low while rst_ni is low.
       if (in.rst_n !== 1'b1) return out;
 
       for (int r = 0; r < ReqCount; r++) begin
         out.req_ready[r] = !in_reset[r] && port_q[r].size() < PortDepth;
         out.drain_req[r] = drain_req[r];
         if (!in_reset[r] && flight_q[r].size() != 0 && flight_q[r][0].due == now) begin
-          out.rsp_valid[r]   = 1'b1;
-          out.rsp[r].status  = flight_q[r][0].status;
-          out.rsp[r].data    = flight_q[r][0].data;
+          out.rsp_valid[r]  = 1'b1;
+          out.rsp[r].status = flight_q[r][0].status;
+          out.rsp[r].data   = flight_q[r][0].data;
         end
       end
       for (int b = 0; b < LockBanks; b++) out.bcast[b] = bcast_reg[b];
-      for (int k = 0; k < CoreCount; k++) out.db_irq[k] = irq_reg[k] && !in_reset[k];
-      out.sup_irq = |(irq_status & ctrl);
-      out.starve  = starve_reg;
-      apb_eval(in, out.prdata, out.pready, out.pslverr, start_cmd);
+      common_outputs(from_ports(in), out.db_irq, out.sup_irq, out.starve, out.prdata,
+                     out.pready, out.pslverr);
       return out;
     endfunction
 
-    function logic [19:0] rsp_data_known();
-      logic [19:0] known;
+    // The response channel is left for the scoreboard: rsp_valid is high
+    // when a transfer must be presented, and rsp holds the oldest of them.
+    function channel_out_t predict_channel(channel_in_t in);
+      channel_out_t out;
+      int           first;
+      out = '0;
+      if (in.rst_n !== 1'b1) return out;
+
+      out.req_ready = free_slot() >= 0 && since_reset != 0;
+      first = first_required();
+      if (first >= 0) begin
+        out.rsp_valid = 1'b1;
+        out.rsp       = pending[first].rsp;
+      end
+      for (int r = 0; r < ReqCount; r++) out.drain_req[r] = drain_req[r];
+      common_outputs(from_channel(in, '0), out.db_irq, out.sup_irq, out.starve, out.prdata,
+                     out.pready, out.pslverr);
+      return out;
+    endfunction
+
+    protected function void common_outputs(edge_in_t in, output logic [CoreCount-1:0] db_irq,
+                                           output logic sup_irq, output logic starve,
+                                           output logic [31:0] prdata, output logic pready,
+                                           output logic pslverr);
+      bit start_cmd;
+      for (int k = 0; k < CoreCount; k++) db_irq[k] = irq_reg[k] && !in_reset[k];
+      sup_irq = |(irq_status & ctrl);
+      starve  = starve_reg;
+      apb_eval(in, prdata, pready, pslverr, start_cmd);
+    endfunction
+
+    function logic [ReqCount-1:0] rsp_data_known();
+      logic [ReqCount-1:0] known;
       known = '1;
       for (int r = 0; r < ReqCount; r++) begin
         if (!in_reset[r] && flight_q[r].size() != 0 && flight_q[r][0].due == now)
@@ -411,10 +581,108 @@ package sau_ref_model_pkg;
     endfunction
 
     // ========================================================================
+    // Response channel view
+    // ========================================================================
+    // spec: responses of a source in reset are freed at the end of the cycle,
+    // so in that cycle they may be sent but need not be.
+    protected function bit optional(int index);
+      return pending[index].slot >= 0 && !pending[index].presented &&
+             in_reset[pending[index].rsp.source];
+    endfunction
+
+    protected function int first_required();
+      foreach (pending[i]) begin
+        if (!optional(i)) return i;
+      end
+      return -1;
+    endfunction
+
+    // Oldest pending transfer equal to the one seen on the channel
+    function int match(sau_fab_rsp_t seen);
+      foreach (pending[i]) begin
+        sau_fab_rsp_t want;
+        want = pending[i].rsp;
+        if (seen.kind === want.kind && seen.source === want.source && seen.tag === want.tag &&
+            seen.rsp.status === want.rsp.status &&
+            (!pending[i].known || seen.rsp.data === want.rsp.data) &&
+            !$isunknown({seen.kind, seen.source, seen.tag, seen.rsp.status}))
+          return i;
+      end
+      return -1;
+    endfunction
+
+    function bit source_in_reset(int source);
+      return in_reset[source];
+    endfunction
+
+    function int pending_count();
+      return pending.size();
+    endfunction
+
+    function int table_used();
+      int used;
+      used = 0;
+      foreach (slots[i]) if (slots[i].state != SLOT_FREE) used++;
+      return used;
+    endfunction
+
+    function string pending_image();
+      string text;
+      text = "";
+      foreach (pending[i]) begin
+        text = {text, $sformatf("\n    %s source %0d tag %0d status 0x%0h data 0x%016h since %0d%s",
+                                pending[i].rsp.kind == FAB_RSP ? "response" : "serving ",
+                                pending[i].rsp.source, pending[i].rsp.tag, pending[i].rsp.rsp.status,
+                                pending[i].rsp.rsp.data, pending[i].since,
+                                optional(i) ? " (source in reset)" : "")};
+      end
+      return (text == "") ? " none" : text;
+    endfunction
+
+    protected function bit slot_presented(int slot);
+      foreach (pending[i]) if (pending[i].slot == slot && pending[i].presented) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    protected function int free_slot();
+      foreach (slots[i]) begin
+        if (slots[i].state == SLOT_FREE) return i;
+      end
+      return -1;
+    endfunction
+
+    // Oldest entry of a source not yet taken by its virtual port, from the
+    // cycle after its arrival
+    protected function int oldest_waiting(int r);
+      int     found;
+      longint oldest;
+      found  = -1;
+      oldest = 0;
+      foreach (slots[i]) begin
+        if (slots[i].state == SLOT_TABLE && slots[i].source == r && slots[i].arrival < now &&
+            (found < 0 || slots[i].arrival < oldest)) begin
+          found  = i;
+          oldest = slots[i].arrival;
+        end
+      end
+      return found;
+    endfunction
+
+    // ========================================================================
     // Clock edge
     // ========================================================================
-    function void step(sau_tb_types_pkg::sau_cycle_in_t in);
+    function void step(ports_in_t in);
+      clock(from_ports(in));
+    endfunction
+
+    function void step_channel(channel_in_t in, channel_out_t seen);
+      clock(from_channel(in, seen));
+    endfunction
+
+    protected function void clock(edge_in_t in);
       bit              ready        [ReqCount];
+      int              feed         [ReqCount];
+      bit              message_busy [LockBanks];
       bit              offered      [ReqCount];
       bit              head_taken   [ReqCount];
       bit              bank_busy    [LockBanks];
@@ -430,6 +698,7 @@ package sau_ref_model_pkg;
       logic            apb_error;
       bit              start_cmd;
       int              fifo_entry;
+      int              slot;
 
       cycle++;
       if (in.rst_n !== 1'b1) begin
@@ -442,7 +711,10 @@ package sau_ref_model_pkg;
       // Start-of-cycle view
       // spec: the head of a requester in reset is offered to no target, so no
       // request is accepted in a cycle in which its requester is in reset.
+      message_busy = message_full;
+      slot         = free_slot();
       for (int r = 0; r < ReqCount; r++) begin
+        feed[r]         = Fabric ? oldest_waiting(r) : -1;
         ready[r]        = !in_reset[r] && port_q[r].size() < PortDepth;
         offered[r]      = !in_reset[r] && port_q[r].size() != 0;
         head_taken[r]   = 1'b0;
@@ -454,6 +726,7 @@ package sau_ref_model_pkg;
       for (int b = 0; b < LockBanks; b++) begin
         bank_busy[b] = loop_active[b] ||
                        (bank_evt[b].valid && bank_evt[b].kind inside {EV_COMPLETE, EV_FORCE});
+        if (!Fabric) message_busy[b] = 1'b0;
       end
       ws = waits;
       cs = records;
@@ -466,6 +739,8 @@ package sau_ref_model_pkg;
       apb_eval(in, apb_rdata, apb_ready, apb_error, start_cmd);
       apb_read_effects(in);
 
+      if (Fabric) take_transfer(in);
+
       // Requester resets kill work in flight
       for (int r = 0; r < ReqCount; r++) begin
         if (in_reset[r]) kill_requester(r);
@@ -474,9 +749,11 @@ package sau_ref_model_pkg;
       // Responses of this cycle
       for (int r = 0; r < ReqCount; r++) begin
         if (flight_q[r].size() != 0 && flight_q[r][0].due == now) begin
-          if (flight_q[r][0].target == TGT_MEM) atomics_done++;
-          if (flight_q[r][0].status != ST_OK) refusals++;
-          void'(flight_q[r].pop_front());
+          flight_t f;
+          f = flight_q[r].pop_front();
+          if (f.target == TGT_MEM) atomics_done++;
+          if (f.status != ST_OK) refusals++;
+          if (Fabric) queue_response(r, f);
         end
       end
 
@@ -527,7 +804,8 @@ package sau_ref_model_pkg;
       accept_memory(offered, head_taken);
       accept_doorbells(offered, head_taken);
       for (int b = 0; b < LockBanks; b++) begin
-        if (!bank_busy[b]) accept_lock_bank(b, offered, head_taken, rel_now, popped_id);
+        if (!bank_busy[b])
+          accept_lock_bank(b, offered, head_taken, rel_now, popped_id, message_busy[b]);
       end
 
       // Release queues and drain handshake
@@ -548,16 +826,23 @@ package sau_ref_model_pkg;
         rel_accepted[r] = rel_now[r];
       end
 
-      // Port queues
+      // Port queues, or virtual ports fed from the table in arrival order
       for (int r = 0; r < ReqCount; r++) begin
         if (in_reset[r]) begin
           port_q[r].delete();
         end else begin
           if (head_taken[r]) void'(port_q[r].pop_front());
-          if (ready[r] && in.req_valid[r] === 1'b1) begin
+          if (ready[r] && (Fabric ? feed[r] >= 0 : in.port_valid[r] === 1'b1)) begin
             port_entry_t entry;
-            entry.req        = in.req[r];
             entry.head_since = -1;
+            if (Fabric) begin
+              entry.req  = slots[feed[r]].req;
+              entry.slot = feed[r];
+              slots[feed[r]].state = SLOT_ISSUED;
+            end else begin
+              entry.req  = in.port_req[r];
+              entry.slot = -1;
+            end
             decode(entry.req, entry.target, entry.error);
             port_q[r].push_back(entry);
           end
@@ -566,8 +851,11 @@ package sau_ref_model_pkg;
         end
       end
 
-      // Event FIFO
+      if (Fabric) update_table(in, slot);
+
+      // Event FIFO and its counters
       enter_record(fifo_entry);
+      apply_counts();
 
       // Register writes
       apb_write_effects(in, start_cmd);
@@ -576,6 +864,67 @@ package sau_ref_model_pkg;
       for (int r = 0; r < ReqCount; r++) in_reset[r] = (in.req_rst_n[r] !== 1'b1);
       since_reset++;
       now++;
+    endfunction
+
+    // ========================================================================
+    // Fabric table and response channel
+    // ========================================================================
+    protected function void take_transfer(edge_in_t in);
+      int taken;
+      taken = -1;
+      if (in.rsp_ready === 1'b1 && in.rsp_valid === 1'b1) taken = match(in.rsp_seen);
+      if (taken < 0) return;
+      if (pending[taken].slot >= 0) slots[pending[taken].slot].state = SLOT_FREE;
+      else message_full[pending[taken].bank] = 1'b0;
+      pending.delete(taken);
+      transfers++;
+    endfunction
+
+    // Response given in this cycle, pending from the next
+    protected function void queue_response(int r, flight_t f);
+      pending_t p;
+      p.rsp.kind       = FAB_RSP;
+      p.rsp.source     = SourceW'(r);
+      p.rsp.tag        = slots[f.slot].tag;
+      p.rsp.rsp.status = f.status;
+      p.rsp.rsp.data   = f.data;
+      p.known          = f.known;
+      p.presented      = 1'b0;
+      p.slot           = f.slot;
+      p.bank           = 0;
+      p.since          = now + 1;
+      pending.push_back(p);
+    endfunction
+
+    // The handshake seen is followed, so that a ready mismatch, reported by
+    // the scoreboard, does not leave the table out of step. A response
+    // presented without ready stays on the channel until taken, and its entry
+    // with it. A now-serving message is never dropped.
+    protected function void update_table(edge_in_t in, int slot);
+      int held;
+
+      // Request channel
+      if (in.chan_valid === 1'b1 && in.chan_ready === 1'b1 && slot >= 0) begin
+        if (int'(in.chan_req.source) >= ReqCount || in_reset[in.chan_req.source]) begin
+          discarded++;
+        end else begin
+          slots[slot] = '{state: SLOT_TABLE, source: int'(in.chan_req.source),
+                          tag: in.chan_req.tag, req: in.chan_req.req, arrival: now};
+        end
+      end
+
+      // Entries and responses of sources in reset
+      held = (in.rsp_ready !== 1'b1 && in.rsp_valid === 1'b1) ? match(in.rsp_seen) : -1;
+      if (held >= 0) pending[held].presented = 1'b1;
+      for (int i = pending.size() - 1; i >= 0; i--) begin
+        if (pending[i].slot >= 0 && in_reset[pending[i].rsp.source] && !pending[i].presented)
+          pending.delete(i);
+      end
+      foreach (slots[i]) begin
+        if (slots[i].state != SLOT_FREE && in_reset[slots[i].source] && !slot_presented(i))
+          slots[i].state = SLOT_FREE;
+      end
+      if (table_used() > peak_table) peak_table = table_used();
     endfunction
 
     // ========================================================================
@@ -617,6 +966,7 @@ package sau_ref_model_pkg;
       flight_t f;
       f.accepted = now;
       f.due      = now + Latency;
+      f.slot     = port_q[r][0].slot;
       f.target   = target;
       f.status   = status;
       f.data     = '0;
@@ -651,7 +1001,7 @@ package sau_ref_model_pkg;
             req         = port_q[r][0].req;
             m.requester = r;
             m.accepted  = now;
-            m.word      = int'(req.addr[14:3]);
+            m.word      = word_of(req);
             m.op        = req.op;
             m.size64    = req.size64;
             m.upper     = req.addr[2];
@@ -704,10 +1054,14 @@ package sau_ref_model_pkg;
     // Candidates are visited in tie-break order (requester, completion before
     // head, supervisor last), so only a strictly older event replaces the
     // current choice.
+    // spec: in the fabric build, while the bank's message entry is full at the
+    // start of the cycle, release completions and force-advances are not
+    // offered.
     protected function void accept_lock_bank(int b, bit offered [ReqCount],
                                              ref bit head_taken [ReqCount],
                                              ref bit rel_now [ReqCount],
-                                             ref longint popped_id [ReqCount][$]);
+                                             ref longint popped_id [ReqCount][$],
+                                             input bit hold_advances);
       int     best_kind;
       int     best_req;
       int     best_entry;
@@ -721,6 +1075,7 @@ package sau_ref_model_pkg;
       for (int r = 0; r < ReqCount; r++) begin
         // oldest completion for this bank
         for (int e = 0; e < rel_q[r].size(); e++) begin
+          if (hold_advances) break;
           if (rel_q[r][e].state == REL_DONE && lock_bank_of(rel_q[r][e].lock) == b) begin
             if (age_of(rel_q[r][e].since) > best_age) begin
               best_age   = age_of(rel_q[r][e].since);
@@ -744,7 +1099,8 @@ package sau_ref_model_pkg;
         end
       end
 
-      if (cmd_state == CMD_OFFERED && lock_bank_of(cmd_lock) == b) begin
+      if (cmd_state == CMD_OFFERED && lock_bank_of(cmd_lock) == b &&
+          !(hold_advances && cmd_kind == EV_FORCE)) begin
         if (age_of(cmd_since) > best_age) begin
           best_age  = age_of(cmd_since);
           best_kind = 3;
@@ -947,7 +1303,7 @@ package sau_ref_model_pkg;
           waits[q].state = WAIT_FREE;
           loop_freed[q]  = 1'b1;
           grant(l, q);
-          upgrade_take(q, l, serving);
+          if (!upgrade_take(q, l, serving) && Fabric) send_serving(b, q, l, serving);
           end_loop(b, l, serving);
           return;
         end
@@ -975,22 +1331,45 @@ package sau_ref_model_pkg;
       locks[l].serving = locks[l].serving + 1'b1;
     endfunction
 
+    // The fabric build has no broadcast bus. Its grants go out as messages.
     protected function void end_loop(int b, int l, int serving);
       loop_active[b] = 1'b0;
-      bcast_reg[b]   = '{valid: 1'b1, lock: LockIdW'(l), serving: TicketW'(serving)};
+      if (Fabric) return;
+      bcast_reg[b] = '{valid: 1'b1, lock: LockIdW'(l), serving: TicketW'(serving)};
       broadcasts++;
     endfunction
 
-    // The broadcast follows the final step by one cycle; a waiting take whose
-    // response is not older than that broadcast is answered as granted.
-    protected function void upgrade_take(int r, int l, int ticket);
+    // The broadcast, or the grant message, follows the final step by one
+    // cycle. A waiting take whose response is not older than that is answered
+    // as granted, and then no message is sent.
+    protected function bit upgrade_take(int r, int l, int ticket);
       for (int i = 0; i < flight_q[r].size(); i++) begin
         if (flight_q[r][i].waiting && flight_q[r][i].lock == l &&
             flight_q[r][i].ticket == ticket && flight_q[r][i].due >= now + 1) begin
           flight_q[r][i].data[TakeGrantedBit] = 1'b1;
           flight_q[r][i].waiting = 1'b0;
+          return 1'b1;
         end
       end
+      return 1'b0;
+    endfunction
+
+    // The message holds the bank's message entry until it is sent.
+    protected function void send_serving(int b, int r, int l, int serving);
+      pending_t p;
+      p.rsp.kind       = FAB_SERVING;
+      p.rsp.source     = SourceW'(r);
+      p.rsp.tag        = '0;
+      p.rsp.rsp.status = ST_OK;
+      p.rsp.rsp.data   = {48'd0, 8'(serving), 8'(l)};
+      p.known          = 1'b1;
+      p.presented      = 1'b0;
+      p.slot           = Message;
+      p.bank           = b;
+      p.since          = now + 1;
+      pending.push_back(p);
+      message_full[b] = 1'b1;
+      messages++;
     endfunction
 
     // ========================================================================
@@ -1121,7 +1500,7 @@ package sau_ref_model_pkg;
     // ========================================================================
     // spec: the 23-bit cycle count carries into the frame number when it
     // overflows without a frame pulse.
-    protected function void exec_doorbells(sau_cycle_in_t in);
+    protected function void exec_doorbells(edge_in_t in);
       bit [31:0]   fire       [CoreCount];
       bit [31:0]   claimed    [CoreCount];
       bit [31:0]   disarm     [CoreCount];
@@ -1177,7 +1556,7 @@ package sau_ref_model_pkg;
             end
             OP_DB_ENABLE: begin
               data          = 64'(db_enable[k]);
-              enable_new[k] = db_evt.data[31:0];
+              enable_new[k] = db_evt.data[31:0] & DoorbellMask;
               enable_set[k] = 1'b1;
             end
             default: data = time_base;
@@ -1257,19 +1636,29 @@ package sau_ref_model_pkg;
       class_map_prior  = class_map;
     endfunction
 
+    // A flag in the cycle in which its record enters the FIFO finds the
+    // record still queued.
     // spec: CLASS_EVENTS counts an event when it is captured into its record,
-    // in the class that gave the limit. A flag in the cycle in which its record
-    // enters the FIFO finds the record still queued.
+    // in the class that gave the limit.
     protected function void capture(int index, int lock, int ticket, int requester, bit hold,
                                     longint length);
       if (fair_record[index].queued) begin
-        reflagged++;
+        counts_due.push_back('{due: now + CountDelay, event_class: 0, reflag: 1'b1});
         return;
       end
       fair_record[index] = '{queued: 1'b1, lock: lock, ticket: ticket, requester: requester,
                              hold: hold, length: length};
       queued_count++;
-      class_events[class_of(lock)]++;
+      counts_due.push_back('{due: now + CountDelay, event_class: class_of(lock), reflag: 1'b0});
+    endfunction
+
+    protected function void apply_counts();
+      while (counts_due.size() != 0 && counts_due[0].due <= now) begin
+        count_update_t update;
+        update = counts_due.pop_front();
+        if (update.reflag) reflagged++;
+        else               class_events[update.event_class]++;
+      end
     endfunction
 
     // spec: a record captured in cycle c enters the FIFO at the end of c + 1
@@ -1298,7 +1687,7 @@ package sau_ref_model_pkg;
     // spec: APB outputs are zero outside an access phase, a misaligned or
     // unlisted offset is unmapped, and a read of CMD returns zero without an
     // error.
-    protected function void apb_eval(sau_cycle_in_t in, output logic [31:0] rdata,
+    protected function void apb_eval(edge_in_t in, output logic [31:0] rdata,
                                      output logic ready, output logic error,
                                      output bit start_cmd);
       int addr;
@@ -1337,7 +1726,7 @@ package sau_ref_model_pkg;
       return addr == RegCtrl || addr == RegIrqStatus ||
              (addr >= RegWaitLimit && addr < RegWaitLimit + 4 * ClassCount) ||
              (addr >= RegHoldLimit && addr < RegHoldLimit + 4 * ClassCount) ||
-             (addr >= RegClassMap && addr < RegClassMap + 4 * (LockCount / 16));
+             (addr >= RegClassMap && addr < RegClassMap + 4 * ClassMapRegs);
     endfunction
 
     protected function bit reg_readable(int addr);
@@ -1390,7 +1779,7 @@ package sau_ref_model_pkg;
     // Read side effects use the state at the start of the cycle.
     // spec: EVENT_LOCK and EVENT_WAIT read zero while the event FIFO is empty,
     // and an EVENT_WAIT read then pops nothing.
-    protected function void apb_read_effects(sau_cycle_in_t in);
+    protected function void apb_read_effects(edge_in_t in);
       if (cmd_state != CMD_IDLE) return;
       if (!(in.psel === 1'b1 && in.penable === 1'b1) || in.pwrite === 1'b1) return;
       if (int'(in.paddr) == RegTimeLo) time_hi = time_base[63:32];
@@ -1399,7 +1788,7 @@ package sau_ref_model_pkg;
 
     // spec: a fairness event and a write of one to IRQ_STATUS[0] in the same
     // cycle leave the bit set, and only CTRL[1:0] are stored.
-    protected function void apb_write_effects(sau_cycle_in_t in, bit start_cmd);
+    protected function void apb_write_effects(edge_in_t in, bit start_cmd);
       int          addr;
       logic [31:0] wdata;
 
@@ -1417,7 +1806,9 @@ package sau_ref_model_pkg;
       if (start_cmd) begin
         cmd_state    = CMD_OFFERED;
         cmd_since    = now + 1;
-        cmd_lock     = int'(wdata[7:0]);
+        cmd_lock     = int'(wdata[7:0]) % LockCount;
+        if (int'(wdata[7:0]) >= LockCount)
+          $error("sau_ref_model: command names lock %0d of %0d", wdata[7:0], LockCount);
         cmd_expected = int'(wdata[15:8]);
         cmd_kind     = wdata[16] ? EV_FORCE : EV_INSPECT;
         return;

@@ -22,7 +22,7 @@ module tb_cluster;
   // Design
   // ==========================================================================
   sau_cluster #(
-    .Cfg   (SauClusterCfg),
+    .Cfg   (TbCfg),
     .req_t (sau_req_t),
     .rsp_t (sau_rsp_t)
   ) dut (
@@ -62,6 +62,8 @@ module tb_cluster;
     string       name;
     int unsigned seed;
 
+    if (TbCfg.fabric) $fatal(1, "SAU_TB_CFG names a fabric configuration");
+
     // Seed from +SEED when given, for simulators without a seed option
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("TEST=%s", name)) name = "smoke_atomic";
@@ -69,7 +71,7 @@ module tb_cluster;
     env  = new(bus);
     test = create_test(name, env);
     if (test == null) $fatal(1, "unknown test %s", name);
-    $display("test %s, seed %0d", name, seed);
+    $display("test %s, seed %0d, %0d requesters, %0d locks", name, seed, NumReq, TbCfg.num_locks);
 
     fork
       env.run();

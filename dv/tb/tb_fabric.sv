@@ -5,7 +5,7 @@
 module tb_fabric;
 
   import sau_pkg::*;
-  import sau_fab_model_pkg::*;
+  import sau_tb_types_pkg::*;
   import sau_fab_env_pkg::*;
 
   // ==========================================================================
@@ -44,7 +44,7 @@ module tb_fabric;
   // Design
   // ==========================================================================
   sau_fabric #(
-    .Cfg   (SauFabricCfg),
+    .Cfg   (TbCfg),
     .req_t (sau_req_t),
     .rsp_t (sau_rsp_t)
   ) dut (
@@ -154,6 +154,8 @@ module tb_fabric;
     sau_fab_test test;
     string       name;
     int unsigned seed;
+
+    if (!TbCfg.fabric) $fatal(1, "SAU_TB_CFG names a cluster configuration");
 
     // Seed from +SEED when given, for simulators without a seed option
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
