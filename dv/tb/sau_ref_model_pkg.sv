@@ -12,7 +12,7 @@ package sau_ref_model_pkg;
   // ==========================================================================
   localparam longint   Latency        = 4;
   localparam longint   MemExecute     = 3;
-  localparam longint   CountDelay     = 0;
+  localparam longint   CountDelay     = 2;
 
   localparam int       RegId          = 'h000;
   localparam int       RegConfig      = 'h004;
@@ -1638,8 +1638,8 @@ package sau_ref_model_pkg;
 
     // A flag in the cycle in which its record enters the FIFO finds the
     // record still queued.
-    // spec: CLASS_EVENTS counts an event when it is captured into its record,
-    // in the class that gave the limit.
+    // spec: CLASS_EVENTS, in the class that gave the limit, and REFLAGGED
+    // count a flag of cycle c at the end of c + 2.
     protected function void capture(int index, int lock, int ticket, int requester, bit hold,
                                     longint length);
       if (fair_record[index].queued) begin

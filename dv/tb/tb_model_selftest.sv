@@ -783,6 +783,25 @@ module tb_model_selftest;
     check(get_reg(RegEventLevel) == 32'd0, "FIFO empty after the read-back");
     check(get_reg(RegIrqStatus) == 32'd1, "IRQ_STATUS[0] set by the entries");
 
+    // Class counter of a flag in c, read in c + 2 and in c + 3
+    class1_base = get_reg(RegClassEvents + 4);
+    rsp = call(19, make_req(OP_TAKE, 16'd13), "take");
+    t = issue(18, make_req(OP_TAKE, 16'd13));
+    x = t + 2;
+    run_to(x + 8);
+    value = get_reg(RegClassEvents + 4);
+    check(trace[x + 8].starve && access_cycle == x + 9 && value == class1_base,
+          $sformatf("flag of x+7 not yet counted in x+9 (access in %0d, count %0d)",
+                    access_cycle - x, value - class1_base));
+    rsp = call(18, make_req(OP_CANCEL, 16'd13), "cancel");
+    t = issue(18, make_req(OP_TAKE, 16'd1));
+    x = t + 2;
+    run_to(x + 9);
+    value = get_reg(RegClassEvents + 4);
+    check(trace[x + 8].starve && access_cycle == x + 10 && value == class1_base + 32'd2,
+          $sformatf("flag of x+7 counted in x+10 (access in %0d, count %0d)",
+                    access_cycle - x, value - class1_base));
+
     // Summary
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
