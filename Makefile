@@ -51,7 +51,7 @@ elab-%:
 # ============================================================================
 # Tests
 # ============================================================================
-test: test-unit test-unit-vl test-top test-top-vl test-fab test-fab-vl
+test: test-unit test-unit-vl test-top test-top-vl test-fab test-fab-vl test-layout test-layout-vl
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNITS)))
 test-unit-vl: $(addprefix $(BUILD)/unit-vl/,$(addsuffix .pass,$(UNITS)))
@@ -97,6 +97,7 @@ include dv/mutants/mutants.mk
 # ============================================================================
 -include dv/formal/formal.mk
 -include dv/fab.mk
+-include dv/layout.mk
 
 clean:
 	rm -rf $(BUILD)

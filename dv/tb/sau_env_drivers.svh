@@ -229,10 +229,10 @@ class sau_apb_agent;
       0, 1, 2, 3: item = new(0, read_map[$urandom_range(read_map.size() - 1)]);
       4:          item = new(1, RegIrqStatus, 32'($urandom_range(3)));
       5:          item = new(1, RegCtrl, 32'($urandom_range(3)));
-      6:          item = new(1, RegCmd, {15'd0, 1'b0, 8'($urandom()), 8'($urandom())});
+      6:          item = new(1, RegCmd, {15'd0, 1'b0, 8'($urandom()), 8'($urandom() % NumLocks)});
       7:          item = new(1, read_map[$urandom_range(8, 0)], $urandom());
       8: begin
-        if (random_force) item = new(1, RegCmd, {15'd0, 1'b1, 8'($urandom()), 8'($urandom())});
+        if (random_force) item = new(1, RegCmd, {15'd0, 1'b1, 8'($urandom()), 8'($urandom() % NumLocks)});
         else item = new(0, RegTimeLo);
       end
       default:    item = new(0, 12'($urandom()) & 12'hffc);

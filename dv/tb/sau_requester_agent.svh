@@ -275,7 +275,7 @@ class sau_requester_agent;
     op     = sau_op_e'($urandom_range(9));
     size64 = 1'($urandom_range(1));
     if ($urandom_range(99) < knobs.hot_pct) word = 12'(knobs.word_base + $urandom_range(knobs.hot_words - 1));
-    else word = 12'($urandom());
+    else word = 12'($urandom() % NumWords);
     addr = size64 ? {1'b0, word, 3'b000} : {1'b0, word, 1'($urandom()), 2'b00};
     case ($urandom_range(3))
       0:       cmp = last_data;

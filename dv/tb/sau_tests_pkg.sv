@@ -368,24 +368,24 @@ package sau_tests_pkg;
     endfunction
 
     task body();
-      sau_item items [8];
+      sau_item items [NumLanes];
 
       // One atomic at a time
       for (int i = 0; i < 40; i++) begin
-        sau_item item = mem(sau_op_e'($urandom_range(9)), 1'($urandom_range(1)), 12'($urandom()),
+        sau_item item = mem(sau_op_e'($urandom_range(9)), 1'($urandom_range(1)), 12'($urandom() % NumWords),
                             1'($urandom_range(1)), {$urandom(), $urandom()}, {$urandom(), $urandom()});
         env.request($urandom_range(NumReq - 1), item);
         check_uncontended(item, "atomic");
         env.wait_cycles($urandom_range(3));
       end
 
-      // Eight ports at once, one per memory lane
+      // One port per memory lane at once
       for (int round = 0; round < 10; round++) begin
         int unsigned ports [$];
         for (int r = 0; r < NumReq; r++) ports.push_back(r);
         ports.shuffle();
-        for (int lane = 0; lane < 8; lane++) begin
-          logic [11:0] word = {9'($urandom()), 3'(lane)};
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          logic [11:0] word = 12'(($urandom() % (NumWords / NumLanes)) * NumLanes + lane);
           items[lane] = mem(OP_FETCH_ADD, 1'b1, word, 1'b0, 64'(lane + 1));
           env.send(ports[lane], items[lane]);
         end
@@ -419,7 +419,7 @@ package sau_tests_pkg;
       // Single takes of free locks
       for (int i = 0; i < 24; i++) begin
         port = $urandom_range(NumReq - 1);
-        lock = 8'($urandom());
+        lock = 8'($urandom() % NumLocks);
         take = lock_op(OP_TAKE, lock);
         env.request(port, take);
         check_uncontended(take, "take");
@@ -438,7 +438,7 @@ package sau_tests_pkg;
         for (int r = 0; r < NumReq; r++) ports.push_back(r);
         ports.shuffle();
         for (int b = 0; b < NumBanks; b++) begin
-          takes[b] = lock_op(OP_TAKE, {6'($urandom()), 2'(b)});
+          takes[b] = lock_op(OP_TAKE, 8'(($urandom() % (NumLocks / NumBanks)) * NumBanks + b));
           env.send(ports[b], takes[b]);
         end
         foreach (takes[b]) begin
@@ -469,7 +469,7 @@ package sau_tests_pkg;
       for (int i = 0; i < 24; i++) begin
         int unsigned holder = $urandom_range(NumReq - 1);
         int unsigned waiter = (holder + $urandom_range(NumReq - 1, 1)) % NumReq;
-        logic [7:0]  lock   = 8'($urandom());
+        logic [7:0]  lock   = 8'($urandom() % NumLocks);
         sau_item     take_holder = lock_op(OP_TAKE, lock);
         sau_item     take_waiter = lock_op(OP_TAKE, lock);
         sau_item     release_holder;
@@ -772,9 +772,9 @@ package sau_tests_pkg;
         env.wait_cycles(2);
         for (int r = 0; r < NumReq; r++) probes.push_back(r);
         probes.shuffle();
-        probes = probes[0:$urandom_range(5, 1)];
+        probes = probes[0:$urandom_range(5, 1) % NumReq];
         foreach (probes[i]) begin
-          sau_item item = mem(OP_FETCH_ADD, 1'b1, 12'($urandom()), 1'b0, 64'd1);
+          sau_item item = mem(OP_FETCH_ADD, 1'b1, 12'($urandom() % NumWords), 1'b0, 64'd1);
           env.send(probes[i], item);
           items.push_back(item);
         end
@@ -837,7 +837,7 @@ package sau_tests_pkg;
         env.wait_cycles(2);
         for (int r = 0; r < NumReq; r++) begin
           if (mask[r]) begin
-            items[r] = mem(OP_FETCH_XOR, 1'b0, 12'($urandom()), 1'b0, 64'($urandom()));
+            items[r] = mem(OP_FETCH_XOR, 1'b0, 12'($urandom() % NumWords), 1'b0, 64'($urandom()));
             env.send(r, items[r]);
           end
         end
