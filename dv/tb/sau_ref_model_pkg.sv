@@ -41,7 +41,7 @@ package sau_ref_model_pkg;
   // ==========================================================================
   // Model records
   // ==========================================================================
-  // Request waiting in its port queue; slot is the fabric table entry
+  // Request waiting in its port queue, with its fabric table entry
   typedef struct {
     sau_req_t    req;
     sau_target_e target;
@@ -428,7 +428,8 @@ package sau_ref_model_pkg;
     // Decode
     // ========================================================================
     // A memory address past the words of a reduced build is out of range, as
-    // addr[15] is past the 32 KiB of the full build.
+    // addr[15] is past the 32 KiB of the full build. A claim or enable ignores
+    // the doorbell field, so only its core is checked.
     protected function void decode(sau_req_t req, output sau_target_e target,
                                    output sau_status_e error);
       logic [4:0] op;
@@ -446,7 +447,7 @@ package sau_ref_model_pkg;
       end else if (is_db_op(sau_op_e'(op))) begin
         if (op != OP_TIME_READ &&
             (req.addr[15:9] != 7'd0 || int'(req.addr[8:5]) >= CoreCount ||
-             int'(req.addr[4:0]) >= DoorbellCount))
+             (!(op inside {OP_DB_CLAIM, OP_DB_ENABLE}) && int'(req.addr[4:0]) >= DoorbellCount)))
           error = ST_RANGE;
         else target = TGT_DB;
       end else begin
