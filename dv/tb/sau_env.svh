@@ -13,6 +13,7 @@ class sau_env;
   sau_apb_agent          apb;
   sau_frame_source       frame;
   sau_reset_driver       resets;
+  sau_coverage           cov;
 
   longint                cycle;
   longint                max_cycles = 200000;
@@ -35,6 +36,7 @@ class sau_env;
     apb      = new();
     frame    = new();
     resets   = new(shared);
+    cov      = new();
     for (int r = 0; r < NumReq; r++) begin
       if (r < NumCores) begin
         sau_core_agent core = new(r, shared, sb);
@@ -122,6 +124,7 @@ class sau_env;
     sau_bcast_rec_t record;
 
     if (trace) print_trace(cycle, in, out);
+    cov.sample(cycle, in, out);
 
     foreach (agents[r]) agents[r].observe(cycle, in, out);
     apb.observe(cycle, in, out);
@@ -238,6 +241,7 @@ class sau_env;
     $display("cycle %0d: %0d requests accepted, %0d answered, %0d APB transfers, %0d requester resets, %0d late drain acks, %0d recoveries",
              cycle, accepted_total(), answered_total(), apb.transfers, resets.req_resets,
              l2.late_acks, recoveries);
+    cov.report();
     sb.report();
     $finish;
   endfunction

@@ -12,6 +12,7 @@ package sau_env_pkg;
   `include "sau_scoreboard.svh"
   `include "sau_requester_agent.svh"
   `include "sau_env_drivers.svh"
+  `include "sau_coverage.svh"
   `include "sau_env.svh"
 
 endpackage
