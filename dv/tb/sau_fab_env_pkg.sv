@@ -1203,6 +1203,8 @@ package sau_fab_env_pkg;
 
   endclass
 
+  `include "sau_fab_coverage.svh"
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -1217,6 +1219,7 @@ package sau_fab_env_pkg;
     sau_fab_apb          apb;
     sau_fab_frame        frame;
     sau_fab_resets       resets;
+    sau_fab_coverage     cov;
 
     longint              cycle;
     longint              max_cycles = 200000;
@@ -1240,6 +1243,7 @@ package sau_fab_env_pkg;
       apb    = new();
       frame  = new();
       resets = new();
+      cov    = new();
       for (int s = 0; s < NumSources; s++) begin
         sources[s]        = new(s, shared, sb);
         master.sources[s] = sources[s];
@@ -1292,6 +1296,7 @@ package sau_fab_env_pkg;
       if (trace) print_trace(cycle, in, out, source_reset);
 
       master.observe(cycle, in, out, source_reset);
+      cov.sample(cycle, in, out, source_reset);
 
       // Response channel
       if (in.rst_n === 1'b1 && out.rsp_valid === 1'b1) begin
@@ -1391,6 +1396,7 @@ package sau_fab_env_pkg;
       $display("cycle %0d: %0d requests accepted, %0d answered, %0d discarded, %0d channel stalls, %0d ready stalls, %0d APB transfers, %0d source resets, %0d late drain acks, %0d recoveries",
                cycle, accepted, answered, dropped, master.stalled_cycles, ready.stalls, apb.transfers,
                resets.source_resets, l2.late_acks, recoveries);
+      cov.report();
       sb.report();
     endfunction
 
