@@ -3096,6 +3096,8 @@ package sau_tests_pkg;
   // ==========================================================================
   // Test selection
   // ==========================================================================
+  `include "sau_tests_bins.svh"
+
   function automatic sau_test create_test(string name, sau_env env);
     test_smoke_atomic   smoke_atomic;
     test_smoke_take     smoke_take;
@@ -3123,6 +3125,11 @@ package sau_tests_pkg;
     test_stale_release  stale_release;
     test_parallel_release parallel_release;
     test_reset_states   reset_states;
+    test_regs_reset     regs_reset;
+    test_regs_sweep     regs_sweep;
+    test_event_burst    event_burst;
+    test_doorbell_corners doorbell_corners;
+    test_lock_corners   lock_corners;
     case (name)
       "smoke_atomic":   begin smoke_atomic   = new(env); return smoke_atomic;   end
       "smoke_take":     begin smoke_take     = new(env); return smoke_take;     end
@@ -3150,6 +3157,11 @@ package sau_tests_pkg;
       "stale_release":  begin stale_release  = new(env); return stale_release;  end
       "parallel_release": begin parallel_release = new(env); return parallel_release; end
       "reset_states":   begin reset_states   = new(env); return reset_states;   end
+      "regs_reset":     begin regs_reset     = new(env); return regs_reset;     end
+      "regs_sweep":     begin regs_sweep     = new(env); return regs_sweep;     end
+      "event_burst":    begin event_burst    = new(env); return event_burst;    end
+      "doorbell_corners": begin doorbell_corners = new(env); return doorbell_corners; end
+      "lock_corners":   begin lock_corners   = new(env); return lock_corners;   end
       default:          return null;
     endcase
   endfunction
