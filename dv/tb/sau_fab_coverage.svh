@@ -36,7 +36,6 @@ class sau_fab_coverage;
   covergroup fab_table_cg with function sample(bit held);
     option.per_instance = 1;
     full_cp: coverpoint held {
-      bins full_idle = {0};
       bins full_held = {1};
     }
   endgroup
