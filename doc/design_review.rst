@@ -42,7 +42,7 @@ run that covers it. A test named here is a top-level test of the testbench
      - serious
      - A release is accepted only from the owner of a HELD lock, and the
        owner is cleared when the lock becomes free.
-     - lock-bank unit test (double release); ``random_mixed``
+     - lock-bank unit test (double release); ``bad_release``
    * - DR-3
      - R1's take is accepted and R1 is reset for one cycle before the take
        writes its wait entry. The take then leaves a ticket the restarted
@@ -85,7 +85,7 @@ run that covers it. A test named here is a top-level test of the testbench
      - serious
      - The request rises whenever an uncovered release is queued and stays
        low one cycle after each acknowledgment.
-     - drain unit test; ``handoff``
+     - drain unit test; ``parallel_release``
    * - DR-9
      - A waiter is granted in its take response cycle; the broadcast lands
        with the response and a core that watches later broadcasts waits
@@ -111,7 +111,7 @@ run that covers it. A test named here is a top-level test of the testbench
      - serious
      - Each flagged event waits in its own record (per requester or lock)
        for the FIFO, so a burst is delayed, not dropped.
-     - fairness unit test (bursts larger than the FIFO); ``fairness_basic``
+     - fairness unit test (bursts larger than the FIFO); ``event_burst``
    * - DR-13
      - The doorbell unit was budgeted at 80,000 cells but needs about
        115,000.
