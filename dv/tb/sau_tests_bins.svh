@@ -60,8 +60,7 @@
   // ==========================================================================
   // regs_sweep
   // ==========================================================================
-  // Every register read and written once. CMD is never read, because the
-  // specification gives no read value for it.
+  // Every register read and written. The write-only CMD is never read.
   class test_regs_sweep extends sau_test;
 
     function new(sau_env env);

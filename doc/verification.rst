@@ -1,0 +1,370 @@
+===================================
+Siwa-SAU Verification Plan
+===================================
+
+1 Testbenches
+=============
+
+The block is verified at the top level, unit by unit and formally. The
+top-level testbenches drive the ports of a build and compare every output in
+every cycle against a reference model written from the specification. The
+unit testbenches drive one unit with references of their own. The lock-bank
+protocol is proved formally and modelled in Murphi. Planted test bugs check
+that the tests can fail.
+
+The environments are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Environment
+     - Contents
+     - Make target
+   * - Cluster testbench
+     - ``tb_cluster`` with requester, L2, APB, frame and reset agents, the
+       reference model, the scoreboard and the covergroups
+     - ``make test-top``, ``make test-top-vl``
+   * - Fabric testbench
+     - ``tb_fabric`` with the fabric master, ready driver, L2 and APB
+       agents, the fabric model and the covergroups
+     - ``make test-fab``, ``make test-fab-vl``
+   * - Unit testbenches
+     - ``dv/unit``: memory lane, lock bank, drain, ingress, doorbell,
+       fairness, response and fabric interface
+     - ``make test-unit``, ``make test-unit-vl``
+   * - Formal proofs
+     - lock banks and waiter table at the formal configuration
+     - ``make formal``
+   * - Protocol models
+     - lock protocol and lock-bank pipeline
+     - ``make model``
+   * - Planted test bugs
+     - mutants of ``dv/mutants/mutants.tsv``
+     - ``make mutants``
+
+The top-level scoreboard compares ready, responses, broadcasts, drain
+requests, interrupts, the starvation flag and APB reads cycle by cycle.
+Directed tests add checks of their own, with expected values taken from the
+specification or from an independent computation in the test.
+
+2 Runs
+======
+
+Each top-level run is one line of a run list with a test name, a seed and
+optional plusargs (``dv/tests/tests.list`` and ``dv/tests/fab_tests.list``).
+Every run executes in the simulator of record and in Verilator. A run passes
+only with exit status zero, a closing line with no failure and no error
+message, design assertions included. A run that fails against the design is
+moved to the known-failing list of its build with the reason, and it keeps
+running there. The unit testbenches run with seed 1 in both simulators.
+
+3 Features
+==========
+
+The table below names, for each feature of the specification, the tests
+that exercise it, the cover points that show it was reached (section 4.2)
+and the assertions that guard it. Top-level tests are named as in the run
+lists. Assertions are named by label where the RTL gives one. The other
+concurrent assertions of a unit are given by unit and count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 24 30
+
+   * - Feature
+     - Tests
+     - Cover points
+     - Assertions
+   * - Ports and handshake (sections 2 and 4)
+     - ``smoke_atomic``, ``smoke_take``, ``throughput``, ``random_mixed``;
+       ingress unit test
+     - ``port_cg``, ``meet_cg``
+     - ``sau_port_queue`` (8), ``sau_ingress`` (13), ``sau_rr_arb`` (3),
+       ``sau_age_arb`` (9), ``sau_resp`` (6)
+   * - Ten atomics in 32 and 64 bits (sections 3 and 6)
+     - ``ops_all``, ``same_word``, ``throughput``, ``random_mixed``;
+       memory-lane unit test
+     - ``atomic_cg.op_size_source``, ``cas_cg``, ``error_cg``
+     - ``a_op_valid_known``, ``a_op_fields_known``, ``a_op_memory``,
+       ``a_op_requester``, ``a_op_row``, ``a_op_half``,
+       ``a_result_valid_known``, ``a_result_fields_known``,
+       ``a_one_op_per_requester``, ``a_one_result_per_requester``,
+       ``a_rd_addr_range``, ``a_wr_addr_range``
+   * - Forwarding (section 6)
+     - ``same_word``, ``throughput``; memory-lane unit test
+     - ``atomic_cg.source_cp``
+     - ``a_select_onehot``, ``a_select_exec_row``, ``a_select_wb_row``,
+       ``a_select_written_row``, ``a_ram_not_stale``,
+       ``a_read_write_collision``
+   * - Take, release and cancel (sections 5.2, 5.3, 5.6)
+     - ``smoke_take``, ``handoff``, ``bad_release``, ``lock_corners``,
+       ``take_grant_race``, ``random_mixed``; lock-bank unit test
+     - ``take_cg``, ``release_cg``, ``cancel_cg``, ``wrap_cg``
+     - ``mutex_one_holder_a``, ``mutex_take_a``, ``mutex_release_a``,
+       ``order_take_grant_a``, ``order_take_wait_a``, ``tickets_issue_a``,
+       ``tickets_take_grant_a``, ``tickets_cancel_a``, ``tickets_books_a``;
+       ``sau_lock_bank`` (13), ``sau_waiter`` (8)
+   * - Drain handshake (section 5.4)
+     - ``handoff``, ``parallel_release``, ``stale_ack``, ``lock_corners``,
+       ``random_mixed``;
+       drain unit test
+     - ``drain_cg``, ``ignored_ack_cg``
+     - ``handoff_acts_a``; ``sau_drain`` (19)
+   * - Skip chains and events that meet (sections 5.5, 5.7)
+     - ``skip_chain``, ``skip_long``, ``ticket_wrap``, ``cancel_race``,
+       ``contention``, ``event_burst``; lock-bank unit test
+     - ``skip_cg``, ``meet_cg``, ``cancel_cg``
+     - ``order_lookup_a``, ``order_cand_a``, ``order_grant_a``,
+       ``order_grant_id_a``, ``order_skip_a``, ``order_final_a``,
+       ``order_bcast_a``, ``tickets_skip_a``, ``tickets_free_a``,
+       ``handoff_steps_a``, ``handoff_bound_a``, ``handoff_bcast_a``,
+       ``handoff_busy_a``, ``inv_loop_a``, ``inv_step_a``
+   * - Force-advance and inspect (section 10.3)
+     - ``force_advance``, ``force_cases``, ``holder_reset``,
+       ``stale_release``; lock-bank unit test
+     - ``command_cg``, ``skip_cg.cause_cp``
+     - ``handoff_force_a``, ``mutex_loop_a``; ``sau_regs`` (10)
+   * - Requester reset (section 9.2)
+     - ``req_reset``, ``reset_states``, ``holder_reset``, ``skip_chain``;
+       lock-bank and memory-lane unit tests
+     - ``requester_reset_cg``, ``port_cg.requester_cp``
+     - ``order_skip_a``, ``inv_waiters_a``
+   * - Block reset (section 9.1)
+     - ``block_reset``, ``stale_ack``, ``regs_reset``
+     - ``block_reset_cg``, ``port_cg.block_cp``, ``first_apb_cg``
+     - none specific
+   * - Doorbells and the time base (section 7)
+     - ``doorbell_basic``, ``doorbell_corners``, ``random_mixed``,
+       ``regs_basic``; doorbell unit test
+     - ``doorbell_cg``, ``timed_cg``, ``error_cg``
+     - ``sau_doorbell`` (7), ``sau_doorbell_core`` (6), ``sau_timebase`` (4)
+   * - Fairness (section 11)
+     - ``fairness_basic``, ``event_burst``, ``smoke_take`` with reset
+       limits; fairness unit test
+     - ``starve_cg``, ``event_level_cg``, ``event_kind_cg``
+     - ``sau_fairness`` (12)
+   * - Registers (section 10)
+     - ``regs_basic``, ``regs_sweep``, ``regs_reset``
+     - ``register_cg``, ``first_apb_cg``, ``command_cg``
+     - ``sau_regs`` (10)
+   * - Fabric channels (sections 8.1, 8.2)
+     - ``fab_smoke``, ``fab_order``, ``fab_full``, ``fab_backpressure``,
+       ``fab_tag_reuse``, ``fab_random``; fabric interface unit test
+     - ``fab_table_cg``, ``fab_order_cg``, ``fab_stall_cg``,
+       ``fab_source_cg.tag_reuse``
+     - ``sau_fabric_if`` (10), ``sau_fabric`` (2)
+   * - Source reset (section 8.3)
+     - ``fab_reset``; fabric interface unit test
+     - ``fab_source_cg``
+     - ``sau_fabric_if`` (10)
+
+4 Functional coverage
+=====================
+
+4.1 Sampling
+------------
+
+The covergroups sit in ``dv/tb/sau_coverage.svh`` for the cluster testbench
+and ``dv/tb/sau_fab_coverage.svh`` for the fabric testbench. Each is sampled
+from the port values of a cycle as the environment sees them, and from
+nothing inside the design or the model.
+
+Every target answers 4 cycles after it accepts a request, so the
+acceptance cycle of a request is its response cycle minus 4. A request
+reaches the head of its port queue in the cycle after its handshake, or in
+the cycle after the request ahead of it is accepted. The collector keeps a
+view of every lock from these cycles: ``serving`` from the broadcasts
+(zero after the block reset), tickets and owners from the take responses,
+and pending releases from the release responses and the drain
+acknowledgments that cover them.
+
+The operand source of a memory operation follows from the distance, in
+acceptance cycles, to the previous answered operation on the same word. The
+mapping is shown below.
+
+========  ================  ==========================================================
+Distance  Source            Reason
+========  ================  ==========================================================
+1         execute           the earlier operation executes while the later selects
+2         write-back        the earlier result sits in the write-back register
+3         written           the earlier word was written in the previous cycle
+4 or      RAM               the write has reached the memory, or no earlier operation
+more                        on the word was seen since the block reset
+========  ================  ==========================================================
+
+The skip count of an advance is the distance between the serving value of
+its broadcast and the previous one, minus one. An advance is a force-advance
+when a successful force-advance command on the lock completed ``1 + k``
+cycles before the broadcast, and a release completion otherwise. Its
+acceptance cycle is the broadcast cycle minus ``3 + k``. Events that meet
+are counted per lock bank and cycle over the cycles in which each port
+head, release completion and supervisor command waits for its bank. A
+release head counts from the cycle in which it reaches the head, even while
+its release queue has no room. Counts are closed 64 cycles behind the
+present, so an event that waited longer is counted for its last 64 cycles
+only.
+
+4.2 Cover points
+----------------
+
+The cover points are listed below. Crosses are plain crosses of all their
+bins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - Covergroup
+     - Bins
+     - Sampled at
+   * - ``atomic_cg``
+     - 10 opcodes x 2 sizes x 4 operand sources (section 4.1)
+     - memory response
+   * - ``cas_cg``
+     - low half, high half, whole word x stored, kept
+     - compare-and-swap response
+   * - ``error_cg``
+     - bad opcode, memory range, misaligned, lock range, doorbell range, core in
+       reset
+     - refused response
+   * - ``port_cg``
+     - wait for ready (0, 1 to 3, 4 or more cycles), handshake in ``R + 1``,
+       handshake in the first cycle after a requester reset
+     - handshake
+   * - ``take_cg``
+     - granted, granted by upgrade, waiting, ``ST_WAIT_BUSY``, ``ST_OWN_LOCK``,
+       ``ST_CANCEL_PENDING``
+     - take response
+   * - ``release_cg``
+     - accepted, ``ST_NOT_OWNER``, double release (``ST_NOT_HELD`` while the
+       requester's own release is pending), other ``ST_NOT_HELD``
+     - release response
+   * - ``cancel_cg``
+     - accepted, ``ST_NO_WAIT``, cancel of the next ticket offered with the
+       release completion and accepted first, the same accepted second
+     - cancel response
+   * - ``wrap_cg``
+     - outstanding tickets (1 to 10, 11 to 19, 20) x range across the wrap of 255
+       to 0
+     - take response
+   * - ``skip_cg``
+     - skips 0, 1, 2, 3, 4 to 9, 10 to 18, 19; completion or force-advance
+     - broadcast
+   * - ``meet_cg``
+     - events waiting on one bank: 1, 2, 3, 4, 5 or more
+     - every bank and cycle
+   * - ``drain_cg``
+     - acknowledgment delay after the rise (0, 1 to 3, 4 to 15, 16 or more) and
+       releases covered (1, 2, 3 or more)
+     - acknowledgment taken
+   * - ``ignored_ack_cg``
+     - acknowledgment while the request is low
+     - acknowledgment
+   * - ``command_cg``
+     - inspect, force-advance of a HELD lock, of a RELEASING lock, refused with
+       ``ST_STALE``
+     - command ``pready``
+   * - ``requester_reset_cg``
+     - reset while holding, while waiting, with a memory operation outstanding,
+       with a release pending
+     - first cycle in reset
+   * - ``block_reset_cg``
+     - outstanding requests (none, 1 to 7, 8 or more), a lock held, a drain
+       request high
+     - ``rst_ni`` falling
+   * - ``first_apb_cg``
+     - setup phase in ``R`` or ``R + 1`` x read, write
+     - APB access phase
+   * - ``register_cg``
+     - 18 registers and unmapped addresses x read, write
+     - APB ``pready``
+   * - ``event_level_cg``
+     - ``EVENT_LEVEL`` read as 0, 1 to 15, 16
+     - APB read
+   * - ``event_kind_cg``
+     - head event of a wait, of a hold
+     - APB read of ``EVENT_LOCK``
+   * - ``doorbell_cg``
+     - 5 doorbell opcodes x done, refused with ``ST_IN_RESET``
+     - doorbell response
+   * - ``timed_cg``
+     - arm in the past, arm at the present time, fired by equality, skipped by
+       the frame reload, equal to the reload value
+     - arm response and each cycle
+   * - ``starve_cg``
+     - ``starve_o`` high
+     - every cycle
+   * - ``fab_table_cg``
+     - request held against a full table
+     - ready low outside ``R``
+   * - ``fab_order_cg``
+     - memory word, lock, doorbell core x 1, 2, 3 or more earlier requests of the
+       source on it outstanding
+     - request handshake
+   * - ``fab_stall_cg``
+     - stall length (1, 2 to 3, 4 to 15, 16 or more) x response, now-serving
+       message
+     - transfer taken
+   * - ``fab_source_cg``
+     - source reset with nothing or something outstanding, request discarded in
+       reset, response presented to a source in reset, tag reused while
+       outstanding
+     - request and response
+
+4.3 Bin check
+-------------
+
+``get_coverage()`` returns zero in Verilator, so the bins are read from
+Verilator's coverage data file. The Verilator builds add
+``--coverage-user``, and the data of every run is merged into one file.
+``dv/cover/check_bins.py`` reads the merged file:
+
+.. code-block:: sh
+
+   python3 dv/cover/check_bins.py --data MERGED.dat --exclude dv/cover/bins_excluded.tsv
+
+It prints the hit and total bins per covergroup and fails on an unreadable
+file, a file with no covergroup bins, an unhit bin that the exclusion table
+does not name, a malformed exclusion and an exclusion that matches no bin.
+Each line of ``dv/cover/bins_excluded.tsv`` holds a bin pattern (shell
+wildcards on ``covergroup.point.bin``) and the reason, separated by a tab.
+The simulator of record prints the coverage of each group at the end of a
+run.
+
+5 Not covered
+=============
+
+The items below are not shown by a cover point or not exercised at the top
+level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Read of the write-only ``CMD`` register
+     - The specification gives no read value, so no test reads it and its
+       bin is excluded.
+   * - Killed memory operations in the forwarding distance
+     - A killed operation gives no response. An operation killed after its
+       execute cycle still writes the word, and the next operation on the
+       word is then classed by the last answered one.
+   * - Events offered while their bank is busy, release heads without queue
+       room
+     - ``meet_cg`` counts waiting events, not offers, because the offer is
+       not visible at the ports.
+   * - Release completions that retire with no effect
+     - They leave no trace at the ports and are not counted in ``meet_cg``.
+   * - Partial APB strobes and ``pprot_i``
+     - Driven at random by the APB agent and checked by the scoreboard, with
+       no cover point.
+   * - Interrupt lines and the time base registers
+     - Checked cycle by cycle by the scoreboard and by ``doorbell_basic`` and
+       ``regs_basic``, with no cover point of their own.
+   * - Fabric table occupancy between empty and full
+     - Only the full table is a cover point.
+   * - The lock-invariant checker in Verilator
+     - The Verilator build leaves it out because of its build time, so it
+       runs in the simulator of record only.
