@@ -23,6 +23,13 @@
         if (write) item = new(1, RegWaitLimit + 12'(4 * $urandom_range(3)), 32'd1_000_000);
         else item = new(0, round < 4 ? RegId : RegConfig);
 
+        // Up to three atomics in flight when the reset hits
+        for (int i = 0; i < round % 4; i++) begin
+          sau_item atomic = mem(OP_FETCH_ADD, 1'b1, 12'($urandom()), 1'b0, 64'd1);
+          env.send(i * 5 + $urandom_range(4), atomic);
+        end
+        env.wait_cycles(3);
+
         // Queued during the reset, the transfer starts in R. Queued in
         // R - 1, after the agent planned R, it starts in R + 1.
         env.resets.block_reset($urandom_range(4, 1));
@@ -294,6 +301,42 @@
       super.new(env);
     endfunction
 
+    // Three releases wait behind a drain request that covers an earlier
+    // one, and the next request covers all three.
+    task three_behind(int unsigned holder, logic [7:0] used [$]);
+      logic [7:0] locks [4];
+      logic [7:0] tickets [4];
+      sau_item    items [$];
+      longint     bcast_cycle;
+
+      foreach (locks[i]) begin
+        locks[i] = bank_lock(i, used);
+        used.push_back(locks[i]);
+        take_granted(holder, locks[i], tickets[i]);
+      end
+      env.l2.manual[holder] = 1;
+      item_release(holder, locks[0]);
+      wait_drain(holder);
+      for (int i = 1; i < 4; i++) begin
+        sau_item item = lock_op(OP_RELEASE, locks[i]);
+        env.send(holder, item);
+        items.push_back(item);
+      end
+      foreach (items[i]) env.wait_item(items[i]);
+
+      env.l2.ack_at(holder, env.cycle + 2);
+      env.wait_cycles(4);
+      wait_drain(holder);
+      env.l2.ack_at(holder, env.cycle + 2);
+      foreach (locks[i]) wait_bcast(locks[i], tickets[i] + 8'd1, env.cycle - 40, bcast_cycle);
+      env.l2.release_manual();
+    endtask
+
+    task item_release(int unsigned port, logic [7:0] lock);
+      sau_item item = lock_op(OP_RELEASE, lock);
+      expect_status(port, item, ST_OK, "release");
+    endtask
+
     task body();
       env.supervisor_on = 0;
       env.l2.min_delay  = 1;
@@ -362,6 +405,10 @@
         // Second lock hands over past the canceled entry
         release_handoff(other, second_lock, second_ticket + 8'd2, 1);
         release_handoff(holder, second_lock, second_ticket + 8'd3);
+        env.wait_cycles(10);
+
+        used.push_back(third_lock);
+        three_behind(waiter, used);
         env.wait_cycles(10);
       end
     endtask
