@@ -2340,6 +2340,8 @@ package sau_fab_env_pkg;
 
   endclass
 
+  `include "sau_fab_tests_bins.svh"
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -2351,6 +2353,7 @@ package sau_fab_env_pkg;
     test_fab_reset        reset;
     test_fab_tag_reuse    tag_reuse;
     test_fab_random       random;
+    test_fab_bins         fab_bins;
     case (name)
       "fab_smoke":        begin smoke = new(env);        return smoke;        end
       "fab_order":        begin order = new(env);        return order;        end
@@ -2359,6 +2362,7 @@ package sau_fab_env_pkg;
       "fab_reset":        begin reset = new(env);        return reset;        end
       "fab_tag_reuse":    begin tag_reuse = new(env);    return tag_reuse;    end
       "fab_random":       begin random = new(env);       return random;       end
+      "fab_bins":         begin fab_bins = new(env);     return fab_bins;     end
       default:            return null;
     endcase
   endfunction
