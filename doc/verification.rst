@@ -150,7 +150,8 @@ concurrent assertions of a unit are given by unit and count.
      - ``sau_regs`` (10)
    * - Fabric channels (sections 8.1, 8.2)
      - ``fab_smoke``, ``fab_order``, ``fab_full``, ``fab_backpressure``,
-       ``fab_tag_reuse``, ``fab_random``; fabric interface unit test
+       ``fab_tag_reuse``, ``fab_random``, ``fab_bins``; fabric interface unit
+       test
      - ``fab_table_cg``, ``fab_order_cg``, ``fab_stall_cg``,
        ``fab_source_cg.tag_reuse``
      - ``sau_fabric_if`` (10), ``sau_fabric`` (2)
