@@ -1205,6 +1205,8 @@ package sau_fab_env_pkg;
 
   endclass
 
+  `include "sau_fab_coverage.svh"
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -1219,6 +1221,7 @@ package sau_fab_env_pkg;
     sau_fab_apb          apb;
     sau_fab_frame        frame;
     sau_fab_resets       resets;
+    sau_fab_coverage     cov;
 
     longint              cycle;
     longint              max_cycles = 200000;
@@ -1242,6 +1245,7 @@ package sau_fab_env_pkg;
       apb    = new();
       frame  = new();
       resets = new();
+      cov    = new();
       for (int s = 0; s < NumSources; s++) begin
         sources[s]        = new(s, shared, sb);
         master.sources[s] = sources[s];
@@ -1294,6 +1298,7 @@ package sau_fab_env_pkg;
       if (trace) print_trace(cycle, in, out, source_reset);
 
       master.observe(cycle, in, out, source_reset);
+      cov.sample(cycle, in, out, source_reset);
 
       // Response channel
       if (in.rst_n === 1'b1 && out.rsp_valid === 1'b1) begin
@@ -1393,6 +1398,7 @@ package sau_fab_env_pkg;
       $display("cycle %0d: %0d requests accepted, %0d answered, %0d discarded, %0d channel stalls, %0d ready stalls, %0d APB transfers, %0d source resets, %0d late drain acks, %0d recoveries",
                cycle, accepted, answered, dropped, master.stalled_cycles, ready.stalls, apb.transfers,
                resets.source_resets, l2.late_acks, recoveries);
+      cov.report();
       sb.report();
     endfunction
 
@@ -2336,6 +2342,8 @@ package sau_fab_env_pkg;
 
   endclass
 
+  `include "sau_fab_tests_bins.svh"
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -2347,6 +2355,7 @@ package sau_fab_env_pkg;
     test_fab_reset        reset;
     test_fab_tag_reuse    tag_reuse;
     test_fab_random       random;
+    test_fab_bins         fab_bins;
     case (name)
       "fab_smoke":        begin smoke = new(env);        return smoke;        end
       "fab_order":        begin order = new(env);        return order;        end
@@ -2355,6 +2364,7 @@ package sau_fab_env_pkg;
       "fab_reset":        begin reset = new(env);        return reset;        end
       "fab_tag_reuse":    begin tag_reuse = new(env);    return tag_reuse;    end
       "fab_random":       begin random = new(env);       return random;       end
+      "fab_bins":         begin fab_bins = new(env);     return fab_bins;     end
       default:            return null;
     endcase
   endfunction
