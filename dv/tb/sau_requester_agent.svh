@@ -330,7 +330,7 @@ class sau_requester_agent;
   endfunction
 
   function sau_item lock_item(sau_op_e op, logic [7:0] lock);
-    sau_item item = new(op, 1'($urandom()), {8'd0, lock}, random_data(), random_data());
+    sau_item item = new(op, $urandom_range(1) != 0, {8'd0, lock}, random_data(), random_data());
     return item;
   endfunction
 
@@ -376,9 +376,9 @@ class sau_requester_agent;
     logic [4:0] bad_ops [$] = '{5'h0a, 5'h0b, 5'h0c, 5'h0d, 5'h0e, 5'h0f,
                                 5'h13, 5'h14, 5'h15, 5'h16, 5'h17, 5'h1e, 5'h1f};
     case ($urandom_range(8))
-      0: item = new(sau_op_e'(bad_ops[$urandom_range(bad_ops.size() - 1)]), 1'($urandom()),
+      0: item = new(sau_op_e'(bad_ops[$urandom_range(bad_ops.size() - 1)]), $urandom_range(1) != 0,
                     16'($urandom()));
-      1: item = new(sau_op_e'($urandom_range(9)), 1'($urandom()), {1'b1, 15'($urandom())});
+      1: item = new(sau_op_e'($urandom_range(9)), $urandom_range(1) != 0, {1'b1, 15'($urandom())});
       2: item = new(sau_op_e'($urandom_range(9)), 1'b1,
                     {1'b0, 12'($urandom()), 3'($urandom_range(7, 1))});
       3: item = new(sau_op_e'($urandom_range(9)), 1'b0,
