@@ -18,11 +18,15 @@ module sau_rr_arb #(
   // zeros both start the search at requester 0.
   logic [NumReq-1:0] mask_q;
   logic [NumReq-1:0] masked;
-  logic [NumReq-1:0] pick;
+  logic [NumReq-1:0] after;
+  logic [NumReq-1:0] wrapped;
 
+  // The search after the last grant and the one from requester 0 run side by
+  // side, and only the final select waits on the masked requests.
   assign masked  = req_i & mask_q;
-  assign pick    = (masked != '0) ? masked : req_i;
-  assign grant_o = pick & (~pick + 1'b1);
+  assign after   = masked & (~masked + 1'b1);
+  assign wrapped = req_i & (~req_i + 1'b1);
+  assign grant_o = (masked != '0) ? after : wrapped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -49,6 +53,13 @@ module sau_rr_arb #(
 
   assert property ((req_i != '0) |-> (grant_o != '0))
   else $error("request left without grant");
+
+  assert property ((masked != '0) |-> ((grant_o & masked) != '0)
+                                      && (((grant_o - 1'b1) & masked) == '0))
+  else $error("grant passes over a requester after the last grant");
+
+  assert property ((masked == '0) |-> (((grant_o - 1'b1) & req_i) == '0))
+  else $error("grant passes over a lower requester");
 `endif
 
 endmodule
