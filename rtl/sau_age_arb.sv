@@ -26,7 +26,6 @@ module sau_age_arb #(
   output logic                                cmd_grant_o,
   output logic                                win_valid_o,
   output logic     [    IdW-1:0]              win_req_o,
-  output logic                                win_compl_o,
   output payload_t                            win_data_o
 );
 
@@ -132,7 +131,6 @@ module sau_age_arb #(
 
   assign win_valid_o = (|valid) && !busy_i;
   assign win_req_o   = win_req;
-  assign win_compl_o = |compl_grant_o;
   assign win_data_o  = payload_t'(win_bits);
 
   // ==========================================================================

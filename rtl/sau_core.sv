@@ -92,7 +92,7 @@ module sau_core
   logic            [  NumReq-1:0]            rel_room;
   logic            [  NumReq-1:0]            rel_accept;
   sau_rel_cand_t   [NumBanks-1:0][NumReq-1:0] rel_cand;
-  sau_rel_pop_t    [NumBanks-1:0]            rel_pop;
+  logic            [NumBanks-1:0][NumReq-1:0] rel_pop;
   sau_rel_push_t   [NumBanks-1:0]            rel_push;
   sau_rel_push_t   [NumBanks-1:0]            rel_drop;
 

@@ -18,9 +18,9 @@ module sau_drain
   input  sau_rel_push_t [Cfg.num_lock_banks-1:0] rel_push_i,
   output logic          [       Cfg.num_req-1:0] rel_room_o,
 
-  // Completion offers
+  // Completion offers and pops
   output sau_rel_cand_t [Cfg.num_lock_banks-1:0][Cfg.num_req-1:0] rel_cand_o,
-  input  sau_rel_pop_t  [Cfg.num_lock_banks-1:0]                  rel_pop_i,
+  input  logic          [Cfg.num_lock_banks-1:0][Cfg.num_req-1:0] rel_pop_i,
 
   // Releases removed by a force-advance, matched by requester and lock
   /* verilator lint_off UNUSEDSIGNAL */
@@ -127,11 +127,12 @@ module sau_drain
     logic          [   Depth-1:0][ AgeW-1:0] age_q;
     // older_q[i][j] is set when entry j went in before entry i.
     logic          [   Depth-1:0][Depth-1:0] older_q;
-    // Both offers for the next cycle are registered along with the pop that
-    // picks one, so a pop ends at a flop and the arbiters see one mux.
-    sau_rel_cand_t [NumBanks-1:0]            cand_stay_q;
-    sau_rel_cand_t [NumBanks-1:0]            cand_popped_q;
-    logic          [NumBanks-1:0]            pop_bank_q;
+    // The offer register does not see this cycle's pop or drop, and its valid
+    // bit is masked in the next cycle. That cycle is a busy cycle of the bank,
+    // which costs the hand-off nothing and keeps both late inputs off the
+    // offer logic.
+    sau_rel_cand_t [NumBanks-1:0]            cand_q;
+    logic          [NumBanks-1:0]            stale_q;
     logic          [   Depth-1:0]            pop_hit_q;
     logic                                    accept_q;
     logic                                    drain_q;
@@ -147,8 +148,7 @@ module sau_drain
     logic          [   Depth-1:0]            done_d;
     logic          [   Depth-1:0][ AgeW-1:0] age_d;
     logic          [   Depth-1:0][Depth-1:0] older_d;
-    sau_rel_cand_t [NumBanks-1:0]            cand_stay_d;
-    sau_rel_cand_t [NumBanks-1:0]            cand_popped_d;
+    sau_rel_cand_t [NumBanks-1:0]            cand_d;
     logic                                    drain_d;
 
     assign valid_now   = valid_q & ~pop_hit_q;
@@ -194,16 +194,17 @@ module sau_drain
     logic [NumBanks-1:0] pop_bank;
     logic [   Depth-1:0] pop_hit;
 
-    // A pop always takes the slot its bank is offered, so the slot comes from
-    // the offer here rather than from the winner's payload, which arrives
-    // later. The assertions check that the two agree.
+    // A pop always takes the slot its bank is offered, so the slot is decoded
+    // from the offer register ahead of the grant.
+    logic [Depth-1:0][NumBanks-1:0] offer_slot;
     logic [Depth-1:0][NumBanks-1:0] pop_slot;
 
     always_comb begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        pop_bank[b] = rel_pop_i[b].valid && (rel_pop_i[b].req_id == ReqIdW'(r));
+        pop_bank[b] = rel_pop_i[b][r];
         for (int unsigned i = 0; i < Depth; i++) begin
-          pop_slot[i][b] = pop_bank[b] && cand_now[b].valid && (cand_now[b].slot == SlotW'(i));
+          offer_slot[i][b] = cand_q[b].valid && (cand_q[b].slot == SlotW'(i));
+          pop_slot[i][b]   = pop_bank[b] && offer_slot[i][b];
         end
       end
       for (int unsigned i = 0; i < Depth; i++) begin
@@ -214,11 +215,13 @@ module sau_drain
     // ------------------------------------------------------------------------
     // Drop
     // ------------------------------------------------------------------------
-    logic [Depth-1:0] drop_hit;
+    logic [NumBanks-1:0] drop_bank;
+    logic [   Depth-1:0] drop_hit;
 
     always_comb begin
       drop_hit = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
+        drop_bank[b] = rel_drop_i[b].valid && (rel_drop_i[b].req_id == ReqIdW'(r));
         for (int unsigned i = 0; i < Depth; i++) begin
           if (rel_drop_i[b].valid
               && (rel_drop_i[b].req_id == ReqIdW'(r))
@@ -262,25 +265,26 @@ module sau_drain
     // ------------------------------------------------------------------------
     // Next offer per bank
     // ------------------------------------------------------------------------
-    // Entries done next cycle unless popped. A pop can only take the entry
-    // that its bank is offered now, so both outcomes are built ahead and the
-    // registered pop selects between them in the next cycle.
+    // Entries done next cycle unless popped or dropped. This cycle's pop and
+    // drop are left out here, so the offer built here may still name the
+    // entry that leaves.
     logic [Depth-1:0] kept;
 
-    assign kept = valid_now & ~drop_hit & (ack_taken ? covered_now : done_now);
+    assign kept = valid_now & (ack_taken ? covered_now : done_now);
 
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank
       logic [Depth-1:0] on_this_bank;
-      logic [Depth-1:0] offered;
 
       for (genvar i = 0; i < Depth; i++) begin : g_on_bank
         assign on_this_bank[i] = on_bank(entry_q[i].lock, LockIdW'(b));
-        assign offered[i]      = cand_now[b].valid && (cand_now[b].slot == SlotW'(i));
       end
 
-      assign cand_stay_d[b]   = oldest(kept & on_this_bank, older_q, age_d, entry_q);
-      assign cand_popped_d[b] = oldest(kept & on_this_bank & ~offered, older_q, age_d, entry_q);
-      assign cand_now[b]      = pop_bank_q[b] ? cand_popped_q[b] : cand_stay_q[b];
+      assign cand_d[b] = oldest(kept & on_this_bank, older_q, age_d, entry_q);
+
+      always_comb begin
+        cand_now[b]       = cand_q[b];
+        cand_now[b].valid = cand_q[b].valid && !stale_q[b];
+      end
 
       assign rel_cand_o[b][r] = cand_now[b];
     end
@@ -290,29 +294,27 @@ module sau_drain
     // ------------------------------------------------------------------------
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q       <= '0;
-        covered_q     <= '0;
-        done_q        <= '0;
-        age_q         <= '0;
-        older_q       <= '0;
-        cand_stay_q   <= '0;
-        cand_popped_q <= '0;
-        pop_bank_q    <= '0;
-        pop_hit_q     <= '0;
-        accept_q      <= 1'b0;
-        drain_q       <= 1'b0;
+        valid_q   <= '0;
+        covered_q <= '0;
+        done_q    <= '0;
+        age_q     <= '0;
+        older_q   <= '0;
+        cand_q    <= '0;
+        stale_q   <= '0;
+        pop_hit_q <= '0;
+        accept_q  <= 1'b0;
+        drain_q   <= 1'b0;
       end else begin
-        valid_q       <= valid_d;
-        covered_q     <= covered_d;
-        done_q        <= done_d;
-        age_q         <= age_d;
-        older_q       <= older_d;
-        cand_stay_q   <= cand_stay_d;
-        cand_popped_q <= cand_popped_d;
-        pop_bank_q    <= pop_bank;
-        pop_hit_q     <= pop_hit;
-        accept_q      <= rel_accept_i[r];
-        drain_q       <= drain_d;
+        valid_q   <= valid_d;
+        covered_q <= covered_d;
+        done_q    <= done_d;
+        age_q     <= age_d;
+        older_q   <= older_d;
+        cand_q    <= cand_d;
+        stale_q   <= pop_bank | drop_bank;
+        pop_hit_q <= pop_hit;
+        accept_q  <= rel_accept_i[r];
+        drain_q   <= drain_d;
       end
     end
 
@@ -378,17 +380,23 @@ module sau_drain
                                   || (!(|(g_req[r].covered_now & ~g_req[r].done_now))
                                       && !drop_seen_q[r]));
     assign bad_drain_low[r] = !g_req[r].drain_q && |(g_req[r].covered_now & ~g_req[r].done_now);
-    // Offer registers match the oldest completion of the entries
+    // Offers match the oldest completion of the entries, except in the
+    // cycle after a pop or drop on the bank, which offers nothing.
     always_comb begin
       bad_offer[r] = 1'b0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        logic [Depth-1:0] match;
+        logic          [Depth-1:0] match;
+        sau_rel_cand_t             expected;
         for (int unsigned i = 0; i < Depth; i++) begin
           match[i] = g_req[r].valid_now[i] && g_req[r].done_now[i]
                   && on_bank(g_req[r].entry_q[i].lock, LockIdW'(b));
         end
-        if (g_req[r].cand_now[b] != oldest(match, g_req[r].older_q, g_req[r].age_q,
-                                          g_req[r].entry_q)) begin
+        expected = oldest(match, g_req[r].older_q, g_req[r].age_q, g_req[r].entry_q);
+        if (g_req[r].stale_q[b]) begin
+          expected.valid = 1'b0;
+        end
+        if (g_req[r].cand_now[b].valid != expected.valid
+            || (expected.valid && g_req[r].cand_now[b] != expected)) begin
           bad_offer[r] = 1'b1;
         end
       end
@@ -448,22 +456,23 @@ module sau_drain
   else $error("pop of a slot without a completion: %h", bad_pop);
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_offer_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rel_pop_i[b].valid |-> (int'(rel_pop_i[b].req_id) < NumReq))
-    else $error("bank %0d: pop of an unknown requester", b);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rel_pop_i[b]))
+    else $error("bank %0d: pop of more than one requester", b);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rel_pop_i[b].valid && (int'(rel_pop_i[b].req_id) < NumReq)
-                     |-> rel_cand_o[b][rel_pop_i[b].req_id].valid
-                      && (rel_cand_o[b][rel_pop_i[b].req_id].slot == rel_pop_i[b].slot))
-    else $error("bank %0d: pop of a slot that the bank was not offered", b);
+    for (genvar r = 0; r < NumReq; r++) begin : g_pop_offered
+      // Also refuses a second pop in the cycle after the first, while the
+      // offer register still holds the entry that left.
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       rel_pop_i[b][r] |-> rel_cand_o[b][r].valid)
+      else $error("bank %0d: pop of requester %0d, which it was not offered", b, r);
+    end
 
     assign bad_push_bank[b] = rel_push_i[b].valid && !on_bank(rel_push_i[b].lock, LockIdW'(b));
     assign bad_drop_bank[b] = rel_drop_i[b].valid && !on_bank(rel_drop_i[b].lock, LockIdW'(b));
 
     // A bank executing a force-advance is busy and executes nothing else.
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rel_drop_i[b].valid |-> !rel_pop_i[b].valid && !rel_push_i[b].valid)
+                     rel_drop_i[b].valid |-> (rel_pop_i[b] == '0) && !rel_push_i[b].valid)
     else $error("bank %0d: drop in the cycle of its own pop or push", b);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)

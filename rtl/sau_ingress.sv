@@ -27,7 +27,7 @@ module sau_ingress
   input  logic          [  NumReq-1:0]             rel_room_i,
   output logic          [  NumReq-1:0]             rel_accept_o,
   input  sau_rel_cand_t [NumBanks-1:0][NumReq-1:0] rel_cand_i,
-  output sau_rel_pop_t  [NumBanks-1:0]             rel_pop_o,
+  output logic          [NumBanks-1:0][NumReq-1:0] rel_pop_o,
   input  sau_cmd_t                                 cmd_i,
   input  logic          [    AgeW-1:0]             cmd_age_i,
   output logic                                     cmd_accept_o
@@ -272,7 +272,6 @@ module sau_ingress
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic                    win_valid;
     logic      [WinReqW-1:0] win_req;
-    logic                    win_compl;
     evt_data_t               win_data;
 
     sau_age_arb #(
@@ -297,7 +296,6 @@ module sau_ingress
       .cmd_grant_o  (cmd_grant[b]),
       .win_valid_o  (win_valid),
       .win_req_o    (win_req),
-      .win_compl_o  (win_compl),
       .win_data_o   (win_data)
     );
 
@@ -308,11 +306,11 @@ module sau_ingress
       lock_evt_o[b].lock   = win_data.lock;
       lock_evt_o[b].ticket = win_data.ticket;
       lock_evt_o[b].slot   = win_data.slot;
-
-      rel_pop_o[b].valid  = win_valid && win_compl;
-      rel_pop_o[b].req_id = ReqIdW'(win_req);
-      rel_pop_o[b].slot   = win_data.slot;
     end
+
+    // The drain takes the completion grant as it is, one-hot by requester,
+    // so no encode and compare sits between the arbiter and the queues.
+    assign rel_pop_o[b] = compl_grant[b];
   end
 
   assign cmd_accept_o = |cmd_grant;
@@ -421,12 +419,24 @@ module sau_ingress
     else $error("event accepted by a busy lock bank");
 
     for (genvar r = 0; r < NumReq; r++) begin : g_pop_check
-      assert property (rel_pop_o[b].valid && int'(rel_pop_o[b].req_id) == r |-> rel_cand_i[b][r].valid)
+      assert property (rel_pop_o[b][r] |-> rel_cand_i[b][r].valid)
       else $error("completion popped without a candidate");
     end
 
     assert property (lock_evt_o[b].valid |-> $onehot(grants))
     else $error("lock event without exactly one grant");
+
+    assert property ((rel_pop_o[b] != '0)
+                     == (lock_evt_o[b].valid && (lock_evt_o[b].kind == EV_COMPLETE)))
+    else $error("completion pop without its completion event");
+
+    assert property (rel_pop_o[b] != '0 |-> rel_pop_o[b][lock_evt_o[b].req_id])
+    else $error("completion pop names another requester than the event");
+
+    // The drain withholds a requester's next offer to a bank for the cycle
+    // after a pop, which costs nothing only while the bank is busy then.
+    assert property (rel_pop_o[b] != '0 |=> lock_busy_i[b])
+    else $error("lock bank idle in the cycle after a completion");
   end
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane_check

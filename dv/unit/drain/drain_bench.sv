@@ -32,7 +32,7 @@ module drain_bench
   sau_rel_push_t [NumBanks-1:0]             rel_push;
   logic          [  NumReq-1:0]             rel_room;
   sau_rel_cand_t [NumBanks-1:0][NumReq-1:0] rel_cand;
-  sau_rel_pop_t  [NumBanks-1:0]             rel_pop;
+  logic          [NumBanks-1:0][NumReq-1:0] rel_pop;
   sau_rel_push_t [NumBanks-1:0]             rel_drop;
   logic          [  NumReq-1:0]             drain_req;
   logic          [  NumReq-1:0]             drain_ack;
@@ -71,6 +71,10 @@ module drain_bench
   ref_entry_t  model_q       [NumReq] [Depth];
   bit          model_drain   [NumReq];
   bit          model_accepted[NumReq];
+  // A bank that took a completion of a requester, or dropped its releases,
+  // sees no offer of that requester in the next cycle, in which the lock
+  // bank is busy.
+  bit          model_hidden  [NumReq] [NumBanks];
   int unsigned next_seq;
   longint      cycle;
   longint      first_cycle;
@@ -82,6 +86,9 @@ module drain_bench
       end
       model_drain[r]    = 1'b0;
       model_accepted[r] = 1'b0;
+      for (int b = 0; b < NumBanks; b++) begin
+        model_hidden[r][b] = 1'b0;
+      end
     end
     first_cycle = cycle + 1;
   endfunction
@@ -158,6 +165,7 @@ module drain_bench
   int            seen_drops_done;
   int            seen_drops_at_ack;
   int            seen_empty_acks;
+  int            seen_withheld;
   longint        last_ack_cycle    [  NumReq];
 
   function automatic bit chance(int percent);
@@ -188,6 +196,10 @@ module drain_bench
         int     pick;
         longint age;
         pick = model_oldest(r, b);
+        if (model_hidden[r][b]) begin
+          if (pick >= 0) seen_withheld++;
+          pick = -1;
+        end
         if (rel_cand[b][r].valid !== (pick >= 0)) begin
           report(
               $sformatf(
@@ -291,11 +303,7 @@ module drain_bench
         if (rel_cand[b][r].valid && model_oldest(r, b) >= 0) offers.push_back(r);
       end
       if (offers.size() > 0 && chance(pop_rate)) begin
-        int r;
-        r                 = offers[$urandom%offers.size()];
-        rel_pop[b].valid  = 1'b1;
-        rel_pop[b].req_id = ReqIdW'(r);
-        rel_pop[b].slot   = rel_cand[b][r].slot;
+        rel_pop[b][offers[$urandom%offers.size()]] = 1'b1;
       end else if (chance(accept_rate)) begin
         start = $urandom % NumReq;
         for (int k = 0; k < NumReq; k++) begin
@@ -321,7 +329,7 @@ module drain_bench
       int locks[$];
       b = $urandom % NumBanks;
       r = $urandom % NumReq;
-      if (!rel_pop[b].valid && !rel_push[b].valid) begin
+      if (rel_pop[b] == '0 && !rel_push[b].valid) begin
         for (int i = 0; i < Depth; i++) begin
           if (model_q[r][i].valid && (model_q[r][i].lock % NumBanks == b)) begin
             locks.push_back(model_q[r][i].lock);
@@ -354,14 +362,15 @@ module drain_bench
 
     // Pops use the state at the start of the cycle
     for (int b = 0; b < NumBanks; b++) begin
-      if (rel_pop[b].valid) begin
-        int r;
-        int pick;
-        r    = int'(rel_pop[b].req_id);
-        pick = model_oldest(r, b);
-        if (pick < 0) report($sformatf("bank %0d popped requester %0d with no completion", b, r));
-        else model_q[r][pick].valid = 1'b0;
-        seen_pops++;
+      for (int r = 0; r < NumReq; r++) begin
+        model_hidden[r][b] = rel_pop[b][r];
+        if (rel_pop[b][r]) begin
+          int pick;
+          pick = model_oldest(r, b);
+          if (pick < 0) report($sformatf("bank %0d popped requester %0d with no completion", b, r));
+          else model_q[r][pick].valid = 1'b0;
+          seen_pops++;
+        end
       end
     end
 
@@ -387,6 +396,7 @@ module drain_bench
       if (rel_drop[b].valid) begin
         int r;
         r = int'(rel_drop[b].req_id);
+        model_hidden[r][b] = 1'b1;
         seen_drops++;
         for (int i = 0; i < Depth; i++) begin
           if (model_q[r][i].valid && model_q[r][i].lock == int'(rel_drop[b].lock)) begin
@@ -519,9 +529,7 @@ module drain_bench
   endtask
 
   task automatic pop_offer();
-    rel_pop[DirBank].valid  = 1'b1;
-    rel_pop[DirBank].req_id = ReqIdW'(DirReq);
-    rel_pop[DirBank].slot   = rel_cand[DirBank][DirReq].slot;
+    rel_pop[DirBank][DirReq] = 1'b1;
   endtask
 
   task automatic expect_empty();
@@ -602,7 +610,9 @@ module drain_bench
     expect_offer(1'b1, DirLock, 15, 4);
     drop_lock(DirLock);
     next_cycle();
-    expect_offer(1'b1, DirOther, 16, 1);
+    expect_offer(1'b0);
+    next_cycle();
+    expect_offer(1'b1, DirOther, 16, 2);
     pop_offer();
     next_cycle();
     repeat (3) begin
@@ -689,6 +699,7 @@ module drain_bench
     seen_drops_done      = 0;
     seen_drops_at_ack    = 0;
     seen_empty_acks      = 0;
+    seen_withheld        = 0;
   endfunction
 
   // A phase that never reached the case it is meant for fails.
@@ -701,9 +712,9 @@ module drain_bench
     require("pop", seen_pops);
     require("acknowledgment", seen_acks);
     $display(
-        "%s %s: %0d pushes, %0d pops, %0d acks, %0d ignored acks, %0d quick rises, %0d full, %0d reset cycles, %0d saturated offers",
+        "%s %s: %0d pushes, %0d pops, %0d acks, %0d ignored acks, %0d quick rises, %0d full, %0d reset cycles, %0d saturated offers, %0d held back",
         Name, phase, seen_pushes, seen_pops, seen_acks, seen_ignored_acks, seen_quick_rises,
-        seen_full, seen_resets, seen_saturated);
+        seen_full, seen_resets, seen_saturated, seen_withheld);
     if (seen_drops > 0) begin
       $display(
           "%s %s: %0d drops, removing %0d uncovered, %0d covered and %0d done entries, %0d at an acknowledgment, %0d empty acks",
@@ -783,6 +794,7 @@ module drain_bench
     run_cycles(2000);
     settle();
     require("rise right after an acknowledgment", seen_quick_rises);
+    require("completion held back in the cycle after a pop", seen_withheld);
     finish_phase("back-to-back drains");
 
     // Full queues: fast releases, slow drains, rare pops

@@ -61,7 +61,7 @@ module ingress_bench
   logic          [  NumReq-1:0]             rel_room;
   logic          [  NumReq-1:0]             rel_accept;
   sau_rel_cand_t [NumBanks-1:0][NumReq-1:0] rel_cand;
-  sau_rel_pop_t  [NumBanks-1:0]             rel_pop;
+  logic          [NumBanks-1:0][NumReq-1:0] rel_pop;
   sau_cmd_t                                 cmd;
   logic          [    AgeW-1:0]             cmd_age;
   logic                                     cmd_accept;
@@ -553,7 +553,7 @@ module ingress_bench
       bank_win_compl[b] = best_compl;
 
       if (best_req < 0) begin
-        check(lock_evt[b].valid === 1'b0 && rel_pop[b].valid === 1'b0, $sformatf(
+        check(lock_evt[b].valid === 1'b0 && rel_pop[b] === '0, $sformatf(
               "bank %0d accepted an event, busy %b", b, lock_busy[b]));
       end else if (best_req == Supervisor) begin
         seen_cmd_accept++;
@@ -563,7 +563,7 @@ module ingress_bench
               && lock_evt[b].req_id === '0
               && lock_evt[b].lock === cmd.lock
               && lock_evt[b].ticket === cmd.expected
-              && rel_pop[b].valid === 1'b0,
+              && rel_pop[b] === '0,
             $sformatf(
             "bank %0d: expected the supervisor command, got requester %0d kind %0d",
             b,
@@ -578,9 +578,7 @@ module ingress_bench
               && lock_evt[b].lock === compl[b][best_req].lock
               && lock_evt[b].ticket === compl[b][best_req].ticket
               && lock_evt[b].slot === compl[b][best_req].slot
-              && rel_pop[b].valid === 1'b1
-              && int'(rel_pop[b].req_id) == best_req
-              && rel_pop[b].slot === compl[b][best_req].slot,
+              && rel_pop[b] === NumReq'(1) << best_req,
             $sformatf(
             "bank %0d: expected completion of requester %0d, got requester %0d kind %0d",
             b,
@@ -603,7 +601,7 @@ module ingress_bench
               && lock_evt[b].kind === kind_expected
               && int'(lock_evt[b].req_id) == best_req
               && int'(lock_evt[b].lock) == int'(head[best_req].addr)
-              && rel_pop[b].valid === 1'b0,
+              && rel_pop[b] === '0,
             $sformatf(
             "bank %0d: expected head of requester %0d, got requester %0d kind %0d",
             b,
@@ -678,11 +676,15 @@ module ingress_bench
       db_last = db_win;
     end
 
+    // A lock bank is busy in the cycle after it takes a completion
     for (int b = 0; b < NumBanks; b++) begin
       if (bank_win[b] == Supervisor) begin
         cmd_valid = 1'b0;
       end else if (bank_win[b] >= 0 && bank_win_compl[b]) begin
         compl[b][bank_win[b]].valid = 1'b0;
+        if (busy_left[b] == 0) begin
+          busy_left[b] = 1;
+        end
       end
     end
   endtask
