@@ -81,7 +81,7 @@ Port                Dir    Type                            Meaning
 ``rel_room_i``      in     ``[N]``                         release queue has room
 ``rel_accept_o``    out    ``[N]``                         a release of this port accepted, cycle ``a``
 ``rel_cand_i``      in     ``sau_rel_cand_t [NB][N]``      oldest completion per bank and requester
-``rel_pop_o``       out    ``sau_rel_pop_t [NB]``          completion accepted by bank, cycle ``a``
+``rel_pop_o``       out    ``[NB][N]``                     completion accepted by bank, one-hot by requester, cycle ``a``
 ``cmd_i``           in     ``sau_cmd_t``                   supervisor command, held until accepted
 ``cmd_age_i``       in     ``[AgeW]``                      supervisor command age
 ``cmd_accept_o``    out    1                               supervisor command accepted, cycle ``a``
@@ -179,11 +179,19 @@ Port                Dir    Type                        Meaning
 ``rel_push_i``      in     ``sau_rel_push_t [NB]``     release accepted by its bank, ``a + 1``
 ``rel_room_o``      out    ``[N]``                     queue room (section 5.4 of the specification)
 ``rel_cand_o``      out    ``sau_rel_cand_t [NB][N]``  oldest completion per bank, with its age
-``rel_pop_i``       in     ``sau_rel_pop_t [NB]``      completion accepted, cycle ``a``
+``rel_pop_i``       in     ``[NB][N]``                 completion accepted, one-hot by requester, cycle ``a``
 ``rel_drop_i``      in     ``sau_rel_push_t [NB]``     remove the requester's releases of this lock
 ``drain_req_o``     out    ``[N]``                     drain request
 ``drain_ack_i``     in     ``[N]``                     drain acknowledgment
 ==================  =====  ==========================  ==============================================
+
+The completion offers come straight from registers, which are built without
+the pop and the drop of the same cycle. In the cycle after a pop or a drop
+on a bank, the offer register of that requester and bank may still name the
+entry that left, and its valid bit is masked for that cycle. The bank is
+busy in that cycle, because a pop is an accepted advance and a drop comes
+from a force-advance that acts. The mask therefore delays no completion,
+and the hand-off keeps its 4 cycles.
 
 3.6 sau_resp
 ------------
