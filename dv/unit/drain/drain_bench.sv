@@ -303,7 +303,9 @@ module drain_bench
         if (rel_cand[b][r].valid && model_oldest(r, b) >= 0) offers.push_back(r);
       end
       if (offers.size() > 0 && chance(pop_rate)) begin
-        rel_pop[b][offers[$urandom%offers.size()]] = 1'b1;
+        int r;
+        r             = offers[$urandom%offers.size()];
+        rel_pop[b][r] = 1'b1;
       end else if (chance(accept_rate)) begin
         start = $urandom % NumReq;
         for (int k = 0; k < NumReq; k++) begin
