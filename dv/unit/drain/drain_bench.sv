@@ -324,13 +324,20 @@ module drain_bench
       end
     end
 
-    // Force-advance of a releasing lock on a bank that takes no other event
+    // Force-advance of a releasing lock on a bank that takes no other event.
+    // Half of the drops go to a requester acknowledged in this cycle, where
+    // they meet the completion of the same entries.
     if (chance(drop_rate)) begin
       int b;
       int r;
       int locks[$];
+      int acked[$];
       b = $urandom % NumBanks;
       r = $urandom % NumReq;
+      for (int k = 0; k < NumReq; k++) begin
+        if (drain_ack[k] && drain_req[k]) acked.push_back(k);
+      end
+      if (acked.size() > 0 && chance(50)) r = acked[$urandom%acked.size()];
       if (rel_pop[b] == '0 && !rel_push[b].valid) begin
         for (int i = 0; i < Depth; i++) begin
           if (model_q[r][i].valid && (model_q[r][i].lock % NumBanks == b)) begin
@@ -776,6 +783,7 @@ module drain_bench
     drop_rate     = 2;
     run_cycles(4000);
     settle();
+    require("completion held back in the cycle after a pop or drop", seen_withheld);
     finish_phase("random traffic");
 
     // Acknowledgments while the request is low
@@ -796,7 +804,6 @@ module drain_bench
     run_cycles(2000);
     settle();
     require("rise right after an acknowledgment", seen_quick_rises);
-    require("completion held back in the cycle after a pop", seen_withheld);
     finish_phase("back-to-back drains");
 
     // Full queues: fast releases, slow drains, rare pops
