@@ -307,13 +307,6 @@ package sau_pkg;
     logic [TicketW-1:0] ticket;
   } sau_rel_cand_t;
 
-  // Release completion taken by its lock bank
-  typedef struct packed {
-    logic               valid;
-    logic [ReqIdW-1:0]  req_id;
-    logic [SlotW-1:0]   slot;
-  } sau_rel_pop_t;
-
   // Supervisor command for one lock bank
   typedef struct packed {
     logic               valid;
