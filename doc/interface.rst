@@ -41,14 +41,16 @@ cycle ``c`` is driven from a register loaded at the edge that ends cycle
 The configuration constants are listed below. Formal runs use the reduced
 values of the formal column. The layout column (``SauLayoutCfg``) keeps every
 unit and pipeline depth of the cluster build with fewer requesters, locks and
-doorbells, and is the size at which the cluster build is laid out.
+doorbells, and is the size at which the cluster build is laid out. Its two
+requesters are both DSP cores, and its two locks per bank keep the
+synthesized block under 40,000 cells.
 
 ============================  ========  ========  ========  ========
 Field                         Cluster   Fabric    Formal    Layout
 ============================  ========  ========  ========  ========
-``num_req``                   20        32        4         4
+``num_req``                   20        32        4         2
 ``num_cores``                 16        16        2         2
-``num_locks``                 256       256       4         16
+``num_locks``                 256       256       4         8
 ``num_lock_banks``            4         4         2         4
 ``ticket_bits``               8         8         4         8
 ``num_mem_banks``             4         4         1         1

@@ -89,11 +89,12 @@ package sau_pkg;
 
   // Layout size: every unit and pipeline depth of the cluster build, with
   // fewer requesters, locks and doorbells, and one memory bank whose two
-  // lanes each fill one register-file macro.
+  // lanes each fill one register-file macro. Two requesters and two locks
+  // per bank keep the synthesized block under 40,000 cells.
   localparam sau_cfg_t SauLayoutCfg = '{
-    num_req:             4,
+    num_req:             2,
     num_cores:           2,
-    num_locks:           16,
+    num_locks:           8,
     num_lock_banks:      4,
     ticket_bits:         8,
     num_mem_banks:       1,
