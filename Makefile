@@ -5,6 +5,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD        ?= build
 VERILATOR    ?= verilator

@@ -1,0 +1,4 @@
+--timescale 1ns/1ps
+rtl/sau_pkg.sv
+rtl/asap7/fakeregfile_128x64.sv
+syn/layout/gate/tb_layout_reset.sv

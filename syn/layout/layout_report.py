@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+# ============================================================================
+# layout_report.py
+# Layout figures checked against their targets
+# ============================================================================
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CELL_LIMIT = 40000
+MACROS = 2
+
+INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+KEYWORDS = {"module", "input", "output", "inout", "wire", "assign", "reg"}
+SLACK = re.compile(
+    r"^slack (\S+)\s+(setup|hold)\s+worst\s+(\S+)\s+total\s+(\S+)\s+"
+    r"failing\s+(\d+)\s+endpoints\s+(\d+)$")
+RESET = re.compile(r"^reset (\S+)\s+(recovery|removal)\s+worst\s+(\S+)\s+endpoints\s+(\d+)$")
+NETS = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
+MACRO_LINE = re.compile(r"^macros (\d+)$")
+AREA = re.compile(r"^area cells (\S+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+# ============================================================================
+# Readers
+# ============================================================================
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text()
+
+
+def count_cells(netlist):
+    count = 0
+    for line in read_text(netlist).splitlines():
+        match = INSTANCE.match(line)
+        if match and match.group(1) not in KEYWORDS:
+            count += 1
+    if count == 0:
+        raise ReportError(f"{netlist} holds no cell")
+    return count
+
+
+def read_signoff(path):
+    slack = {}
+    reset = {}
+    nets = macros = area = None
+    for line in read_text(path).splitlines():
+        line = line.strip()
+        if not line:
+            continue
+        if match := SLACK.match(line):
+            corner, side = match.group(1), match.group(2)
+            slack[(corner, side)] = (float(match.group(3)), float(match.group(4)))
+        elif match := RESET.match(line):
+            reset[(match.group(1), match.group(2))] = float(match.group(3))
+        elif match := NETS.match(line):
+            nets = tuple(int(value) for value in match.groups())
+        elif match := MACRO_LINE.match(line):
+            macros = int(match.group(1))
+        elif match := AREA.match(line):
+            area = float(match.group(1))
+        else:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+    for corner in CORNERS:
+        for side in ("setup", "hold"):
+            if (corner, side) not in slack:
+                raise ReportError(f"{path}: no {side} slack at corner {corner}")
+        for side in ("recovery", "removal"):
+            if (corner, side) not in reset:
+                raise ReportError(f"{path}: no reset {side} slack at corner {corner}")
+    for name, value in (("nets", nets), ("macros", macros), ("area", area)):
+        if value is None:
+            raise ReportError(f"{path}: no {name} line")
+    return slack, reset, nets, macros, area
+
+
+def read_metric(path, key):
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    if key not in metrics:
+        raise ReportError(f"{path}: no {key}")
+    return metrics[key]
+
+
+# ============================================================================
+# Figures and targets
+# ============================================================================
+def collect(args):
+    reports, logs, results = Path(args.reports), Path(args.logs), Path(args.results)
+    slack, reset, nets, macros, area = read_signoff(reports / "6_signoff.rpt")
+    drc = int(read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
+    cells = count_cells(results / "1_2_yosys.v")
+
+    # Each row: figure, measured value, target text, pass
+    rows = [
+        ("cells, synthesized netlist", cells, f"under {CELL_LIMIT}", cells < CELL_LIMIT),
+        ("signal nets", nets[0], "", True),
+        ("routed nets", nets[1], f"all {nets[0]}", nets[1] == nets[0]),
+        ("unrouted nets", nets[2], "0", nets[2] == 0),
+        ("router DRC violations", drc, "0", drc == 0),
+    ]
+    for corner in CORNERS:
+        worst, total = slack[(corner, "setup")]
+        rows.append((f"worst setup slack {corner} (ps)", worst, "0 or more", worst >= 0))
+        rows.append((f"setup TNS {corner} (ps)", total, "0", total == 0))
+        worst, _ = slack[(corner, "hold")]
+        rows.append((f"worst hold slack {corner} (ps)", worst, "0 or more", worst >= 0))
+        for side in ("recovery", "removal"):
+            worst = reset[(corner, side)]
+            rows.append((f"rst_ni {side} slack {corner} (ps)", worst, "0 or more", worst >= 0))
+    rows.append(("cell area (um2)", area, "", True))
+    rows.append(("macros", macros, f"{MACROS}", macros == MACROS))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--reports", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    try:
+        rows = collect(args)
+    except ReportError as error:
+        print(f"layout report: {error}")
+        return 1
+
+    lines = [f"{'figure':34} {'measured':>12}  {'target':14} result"]
+    for name, value, target, ok in rows:
+        shown = f"{value:.2f}" if isinstance(value, float) else str(value)
+        lines.append(f"{name:34} {shown:>12}  {target:14} {'' if not target else ('pass' if ok else 'FAIL')}")
+    failed = sum(1 for _, _, target, ok in rows if target and not ok)
+    checked = sum(1 for _, _, target, _ in rows if target)
+    lines.append(f"{checked - failed} passed, {failed} failed")
+
+    text = "\n".join(lines) + "\n"
+    Path(args.out).write_text(text)
+    print(text, end="")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
