@@ -118,6 +118,12 @@ pnr-flow:
 # The checker refuses inputs in its working folder and paths through links,
 # so the job runs in the real folder with its inputs one level down. The
 # macros are compared at their pins.
+#
+# An x of the reference may take any value (golden_x: dont_care), because
+# the RTL reads past the end of two arrays at the layout size: the class map
+# registers above the configured ones, and the single tile of the macro read
+# select. The reference findings list them and are copied into eq.rpt. With
+# golden_x: free the check had not ended after 23 minutes.
 pnr-eq:
 	@test -s $(PNR_ROUTED) || { echo "pnr-eq: no routed netlist"; exit 1; }
 	@rm -rf $(PNR_EQ_DIR)
@@ -139,17 +145,24 @@ pnr-eq:
 	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
 	  echo "liberty_files: [$$(echo $(PNR_LIBS) | sed "s/\([^ ]*\)/'\1'/g; s/ /, /g")]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: dont_care"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: 'eq.json'"; \
 	  echo "log_file: 'eq.log'"; \
 	  echo "budget_wall_s: $(EQ_WALL)"; \
+	  echo "threads: $(PNR_THREADS)"; \
 	} > $(PNR_EQ_DIR)/job.yaml
 	@cd $(PNR_EQ_DIR) && $(EQCHECK) --config job.yaml > eq.out 2>&1; \
-	status=$$?; tail -n 5 eq.out; \
-	echo "equivalence exit $$status" > eq.rpt; \
+	status=$$?; \
+	{ \
+	  echo "exit $$status"; \
+	  grep 'Verdict' eq.out; \
+	  echo "x in the reference:"; \
+	  grep '^x ' in/ref.found; \
+	} > eq.rpt; \
+	cat eq.rpt; \
 	if [ $$status -ne 0 ]; then echo "pnr-eq: not proved (exit $$status)"; exit 1; fi
 
 # ============================================================================
