@@ -37,15 +37,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ============================================================================
 # Floorplan and placement
 # ============================================================================
-export CORE_UTILIZATION = 45
+export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN      = 2
-export PLACE_DENSITY    = 0.60
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
 
 # ============================================================================
 # Timing repair
 # ============================================================================
+# Hold is repaired to 10 ps above zero, so the fast corner keeps a margin
+# once routing has changed the wire loads.
 export HOLD_SLACK_MARGIN = 10
+
+# The block reset is timed from clock tree synthesis on
 export PRE_CTS_TCL       = $(LAYOUT_DIR)reset_timing.tcl
 
 # ============================================================================
