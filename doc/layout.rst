@@ -1,0 +1,101 @@
+===========================================
+Siwa-SAU Layout
+===========================================
+
+1 Block
+=======
+
+The cluster build is laid out at the layout size (``SauLayoutCfg``, section
+1.2 of the interface specification), because the full build is far larger
+than the 40,000 cells at which a block is laid out reduced. The layout size
+keeps every unit and every pipeline depth of the cluster build. The laid-out
+top is ``sau_cluster_layout``, which holds ``sau_cluster`` with that
+configuration and has the same ports. Its two memory lanes each map to one
+``fakeregfile_128x64`` register-file macro of the ASAP7 platform.
+
+2 Constraints
+=============
+
+The block runs on ``clk_i`` at 450 MHz (2,222 ps). Every port but the clock
+has separate minimum and maximum delays, given as shares of the period in
+the table below.
+
+================================  ========  ========
+Ports                             Minimum   Maximum
+================================  ========  ========
+Inputs, ``rst_ni`` included       5 %       30 %
+Outputs                           5 %       30 %
+================================  ========  ========
+
+The requester resets (``req_rst_ni``) are sampled as data and are timed as
+data inputs. The block reset (``rst_ni``) is asserted asynchronously. Its
+paths are cut until placement has buffered its net, and from clock tree
+synthesis on its release is timed as recovery and removal at the clear pins.
+No other exception is set.
+
+3 Flow settings
+===============
+
+The block is placed and routed by the stock OpenROAD flow on the ASAP7
+platform. The settings that differ from the platform's defaults are listed
+below.
+
+=========================  ====================  ==========================================
+Setting                    Value                 Reason
+=========================  ====================  ==========================================
+Corners                    WC and BC             both are timed for setup and hold
+Core utilization           45 %                  room for repair buffers and the clock tree
+Macro halo                 2 um                  the macros are small against the core
+Hold margin                10 ps                 margin for the wire changes of routing
+=========================  ====================  ==========================================
+
+The macro library has one corner, so both corners read it.
+
+4 Results
+=========
+
+The figures below were measured by ``make pnr``, which synthesizes the
+block, lays it out, checks the routed netlist for equivalence with the RTL
+and runs the netlist from unknown state through reset.
+
+======================================  ==============  ==============
+Figure                                  Target          Measured
+======================================  ==============  ==============
+Cells, synthesized netlist              under 40,000    36,186
+Register-file macros                    2               2
+Cell area, macros included              none given      6,401 µm²
+Signal nets routed                      all             41,117 of 41,117
+Router DRC violations                   0               0
+Worst setup slack, WC                   0 ps or more    +316.6 ps
+Worst setup slack, BC                   0 ps or more    +649.1 ps
+Setup TNS, WC and BC                    0 ps            0 ps
+Worst hold slack, WC                    0 ps or more    +51.3 ps
+Worst hold slack, BC                    0 ps or more    +15.2 ps
+Worst ``rst_ni`` recovery slack, WC     0 ps or more    +1,082.9 ps
+Worst ``rst_ni`` recovery slack, BC     0 ps or more    +1,350.6 ps
+Worst ``rst_ni`` removal slack, WC      0 ps or more    +51.3 ps
+Worst ``rst_ni`` removal slack, BC      0 ps or more    +57.1 ps
+Routed netlist against the RTL          equivalent      equivalent
+Control outputs after reset from X      known           known
+======================================  ==============  ==============
+
+The equivalence check compares the macros at their pins and lets an unknown
+value of the RTL take any value. The RTL has such values where it reads past
+the end of an array at the layout size: the class map registers above the
+configured ones, and the tile select of a single-tile memory lane.
+
+On 8 shared cores ``make pnr`` took about 5 minutes: 22 s of synthesis,
+4 minutes of layout and under a minute of equivalence.
+
+5 Gate level
+============
+
+The synthesized netlist is simulated with the ASAP7 cell models, without
+timing, and with the project's own model of the register-file macro. All
+state starts unknown. The block reset is held for four cycles and released
+between edges, and for 40 cycles after the release every control output
+(``req_ready_o``, ``rsp_valid_o``, the broadcast valid bits, ``drain_req_o``,
+``db_irq_o``, ``sup_irq_o``, ``starve_o``, ``pready_o`` and ``pslverr_o``)
+must be known. The same run checks the reset timing of section 9.1 of the
+interface specification: no port is ready in cycle ``R``, every idle port is
+ready from ``R + 1``, and no drain request is raised in the quiet cycles.
