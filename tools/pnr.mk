@@ -48,8 +48,10 @@ PNR_CELL_MODELS = $(wildcard $(PNR_CELL_MODEL_DIR)/*RVT*.v) $(PNR_CELL_MODEL_DIR
 PNR_GATE_FILES ?= syn/layout/gate/files.f
 PNR_GATE_TOP   ?= tb_layout_reset
 PNR_GATE_SEED  ?= 1
+PNR_GATE_TEST  ?= smoke_atomic
+PNR_TOP_FILES   = $(PNR_GATE_DIR)/tb_cluster_files.f
 
-.PHONY: pnr pnr-synth pnr-flow pnr-eq pnr-gate pnr-report
+.PHONY: pnr pnr-synth pnr-flow pnr-eq pnr-gate pnr-gate-top pnr-report
 
 # ============================================================================
 # Whole sign-off run
@@ -176,6 +178,27 @@ pnr-gate:
 	  > $(PNR_GATE_DIR)/$(PNR_GATE_TOP).log 2>&1; \
 	status=$$?; tail -n 3 $(PNR_GATE_DIR)/$(PNR_GATE_TOP).log; \
 	[ $$status -eq 0 ] && $(call RESULT_OK,$(PNR_GATE_DIR)/$(PNR_GATE_TOP).log)
+
+# ============================================================================
+# Cluster test on the netlist
+# ============================================================================
+# The cluster testbench runs at the layout size with the netlist behind a
+# stand-in for sau_cluster. The lock-invariant checker binds into the lock
+# banks, which the flat netlist lacks, so its files are left out.
+pnr-gate-top:
+	@test -s $(PNR_NETLIST) || { echo "pnr-gate-top: run pnr-synth first"; exit 1; }
+	@mkdir -p $(PNR_GATE_DIR)
+	@{ \
+	  echo rtl/sau_pkg.sv; \
+	  echo syn/layout/gate/sau_cluster_gate.sv; \
+	  grep -v -e '^-f rtl/' -e '^dv/formal/' dv/tb/files.f; \
+	} > $(PNR_TOP_FILES)
+	@$(SIM_RUN) -f $(PNR_TOP_FILES) $(PNR_CELL_MODELS) $(PNR_NETLIST) -nospecify \
+	  --top tb_cluster --seed $(PNR_GATE_SEED) +define+SAU_TB_CFG=SauLayoutCfg \
+	  +TEST=$(PNR_GATE_TEST) +SEED=$(PNR_GATE_SEED) \
+	  > $(PNR_GATE_DIR)/$(PNR_GATE_TEST).log 2>&1; \
+	status=$$?; tail -n 3 $(PNR_GATE_DIR)/$(PNR_GATE_TEST).log; \
+	[ $$status -eq 0 ] && $(call RESULT_OK,$(PNR_GATE_DIR)/$(PNR_GATE_TEST).log)
 
 # ============================================================================
 # Layout figures against their targets
