@@ -23,7 +23,8 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 # The macros have no layout of their own in the platform
 export GDS_ALLOW_EMPTY = fake.*
 
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO    = 2 2
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)macro_placement.tcl
 
 # ============================================================================
 # Corners
