@@ -46,10 +46,20 @@ Setting                    Value                 Reason
 Corners                    WC and BC             both are timed for setup and hold
 Core utilization           45 %                  room for repair buffers and the clock tree
 Macro halo                 2 um                  the macros are small against the core
+Macro placement            right edge of the     see below
+                           core, unflipped
 Hold margin                10 ps                 margin for the wire changes of routing
 =========================  ====================  ==========================================
 
 The macro library has one corner, so both corners read it.
+
+The two macros are stacked against the right edge of the core with their
+pins facing the cells. Their pins lie on M4 at the left edge, 24 nm from the
+macro's own power stripes. A flipped macro, or one whose pins an M5 track
+crosses, draws a via into the pin whose M4 enclosure breaks the spacing to
+the stripe, so each macro is placed unflipped with its left edge halfway
+between two M5 tracks. The macros abut each other and the core edge,
+because rows narrower than 14 um beside a macro get no tap cells.
 
 4 Results
 =========
@@ -61,20 +71,20 @@ and runs the netlist from unknown state through reset.
 ======================================  ==============  ==============
 Figure                                  Target          Measured
 ======================================  ==============  ==============
-Cells, synthesized netlist              under 40,000    36,186
+Cells, synthesized netlist              under 40,000    35,660
 Register-file macros                    2               2
-Cell area, macros included              none given      6,401 µm²
-Signal nets routed                      all             41,117 of 41,117
+Cell area, macros included              none given      6,340 µm²
+Signal nets routed                      all             40,797 of 40,797
 Router DRC violations                   0               0
-Worst setup slack, WC                   0 ps or more    +316.6 ps
-Worst setup slack, BC                   0 ps or more    +649.1 ps
+Worst setup slack, WC                   0 ps or more    +290.3 ps
+Worst setup slack, BC                   0 ps or more    +612.7 ps
 Setup TNS, WC and BC                    0 ps            0 ps
-Worst hold slack, WC                    0 ps or more    +51.3 ps
-Worst hold slack, BC                    0 ps or more    +15.2 ps
-Worst ``rst_ni`` recovery slack, WC     0 ps or more    +1,082.9 ps
-Worst ``rst_ni`` recovery slack, BC     0 ps or more    +1,350.6 ps
-Worst ``rst_ni`` removal slack, WC      0 ps or more    +51.3 ps
-Worst ``rst_ni`` removal slack, BC      0 ps or more    +57.1 ps
+Worst hold slack, WC                    0 ps or more    +36.7 ps
+Worst hold slack, BC                    0 ps or more    +18.3 ps
+Worst ``rst_ni`` recovery slack, WC     0 ps or more    +1,238.2 ps
+Worst ``rst_ni`` recovery slack, BC     0 ps or more    +1,411.7 ps
+Worst ``rst_ni`` removal slack, WC      0 ps or more    +56.0 ps
+Worst ``rst_ni`` removal slack, BC      0 ps or more    +62.0 ps
 Routed netlist against the RTL          equivalent      equivalent
 Control outputs after reset from X      known           known
 ======================================  ==============  ==============
@@ -84,7 +94,7 @@ value of the RTL take any value. The RTL has such values where it reads past
 the end of an array at the layout size: the class map registers above the
 configured ones, and the tile select of a single-tile memory lane.
 
-On 8 shared cores ``make pnr`` took about 5 minutes: 22 s of synthesis,
+On 8 shared cores ``make pnr`` took about 5 minutes: 14 s of synthesis,
 4 minutes of layout and under a minute of equivalence.
 
 5 Gate level
