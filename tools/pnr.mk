@@ -42,7 +42,7 @@ PNR_MACROS      = fakeregfile_128x64
 PNR_LIBS        = $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)
 PNR_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Cell models for gate-level runs, and the project's own macro model
+# ASAP7 cell models for gate-level runs
 PNR_CELL_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 PNR_CELL_MODELS = $(wildcard $(PNR_CELL_MODEL_DIR)/*RVT*.v) $(PNR_CELL_MODEL_DIR)/empty.v
 PNR_GATE_FILES ?= syn/layout/gate/files.f
@@ -56,8 +56,9 @@ PNR_TOP_FILES   = $(PNR_GATE_DIR)/tb_cluster_files.f
 # ============================================================================
 # Whole sign-off run
 # ============================================================================
-# Every step runs even after a failure, so one run shows every figure, and
-# the target fails if any step did.
+# A failed step stops the run only where later steps need its output
+# (synthesis, layout), so one run shows every figure it can. The target
+# fails if any step did.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PNR_EXE)"   || { echo "pnr: $(PNR) is not on PATH"; exit 1; }
