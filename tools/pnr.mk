@@ -112,7 +112,7 @@ pnr-flow:
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
 	  NUM_CORES=$(PNR_THREADS) \
 	  finish > flow.log 2>&1 \
-	  || { tail -n 30 $(PNR_FLOW_DIR)/flow.log; echo "pnr-flow: the flow failed, see $(PNR_FLOW_DIR)/flow.log"; exit 1; }
+	  || { tail -n 30 flow.log; echo "pnr-flow: the flow failed, see $(PNR_FLOW_DIR)/flow.log"; exit 1; }
 	@test -s $(PNR_ROUTED) || { echo "pnr-flow: no routed netlist"; exit 1; }
 
 # ============================================================================
