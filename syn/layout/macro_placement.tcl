@@ -45,3 +45,18 @@ foreach instance $macros row_bottom [list $top $bottom] {
     -location [list [format %.3f $left] [format %.3f $row_bottom]] \
     -orientation R0
 }
+
+# Via keep-out beside the pins
+# An M5 track lies 12 nm inside each macro past its pins. A via dropped there
+# shorts its M4 enclosure to the first power stripe, so V4 is barred from the
+# pin ends to past that stripe.
+set via_layer [[ord::get_db_tech] findLayer V4]
+set pin_width 0.024
+set keep_out  0.2
+
+foreach instance $macros {
+  set box [$instance getBBox]
+  odb::dbObstruction_create $block $via_layer \
+    [expr {[$box xMin] + [ord::microns_to_dbu $pin_width]}] [$box yMin] \
+    [expr {[$box xMin] + [ord::microns_to_dbu $keep_out]}]  [$box yMax]
+}
