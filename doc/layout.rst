@@ -58,8 +58,10 @@ pins facing the cells. Their pins lie on M4 at the left edge, 24 nm from the
 macro's own power stripes. A flipped macro, or one whose pins an M5 track
 crosses, draws a via into the pin whose M4 enclosure breaks the spacing to
 the stripe, so each macro is placed unflipped with its left edge halfway
-between two M5 tracks. The macros abut each other and the core edge,
-because rows narrower than 14 um beside a macro get no tap cells.
+between two M5 tracks. The next M5 track lies inside the macro, so V4 is
+barred over the first 200 nm of each macro to keep vias off it. The macros
+abut each other and the core edge, because rows narrower than 14 um beside
+a macro get no tap cells.
 
 4 Results
 =========
@@ -71,20 +73,20 @@ and runs the netlist from unknown state through reset.
 ======================================  ==============  ==============
 Figure                                  Target          Measured
 ======================================  ==============  ==============
-Cells, synthesized netlist              under 40,000    35,660
+Cells, synthesized netlist              under 40,000    35,894
 Register-file macros                    2               2
-Cell area, macros included              none given      6,340 µm²
-Signal nets routed                      all             40,797 of 40,797
+Cell area, macros included              none given      6,404 µm²
+Signal nets routed                      all             41,316 of 41,316
 Router DRC violations                   0               0
-Worst setup slack, WC                   0 ps or more    +290.3 ps
-Worst setup slack, BC                   0 ps or more    +612.7 ps
+Worst setup slack, WC                   0 ps or more    +308.5 ps
+Worst setup slack, BC                   0 ps or more    +608.7 ps
 Setup TNS, WC and BC                    0 ps            0 ps
-Worst hold slack, WC                    0 ps or more    +36.7 ps
-Worst hold slack, BC                    0 ps or more    +18.3 ps
-Worst ``rst_ni`` recovery slack, WC     0 ps or more    +1,238.2 ps
-Worst ``rst_ni`` recovery slack, BC     0 ps or more    +1,411.7 ps
-Worst ``rst_ni`` removal slack, WC      0 ps or more    +56.0 ps
-Worst ``rst_ni`` removal slack, BC      0 ps or more    +62.0 ps
+Worst hold slack, WC                    0 ps or more    +50.9 ps
+Worst hold slack, BC                    0 ps or more    +12.9 ps
+Worst ``rst_ni`` recovery slack, WC     0 ps or more    +1,098.0 ps
+Worst ``rst_ni`` recovery slack, BC     0 ps or more    +1,360.6 ps
+Worst ``rst_ni`` removal slack, WC      0 ps or more    +68.2 ps
+Worst ``rst_ni`` removal slack, BC      0 ps or more    +71.0 ps
 Routed netlist against the RTL          equivalent      equivalent
 Control outputs after reset from X      known           known
 ======================================  ==============  ==============
@@ -94,8 +96,8 @@ value of the RTL take any value. The RTL has such values where it reads past
 the end of an array at the layout size: the class map registers above the
 configured ones, and the tile select of a single-tile memory lane.
 
-On 8 shared cores ``make pnr`` took about 5 minutes: 14 s of synthesis,
-4 minutes of layout and under a minute of equivalence.
+On 8 shared cores ``make pnr`` took 3 to 5 minutes, most of it in layout
+(162 s in the last run), with 13 s of synthesis and 21 s of equivalence.
 
 5 Gate level
 ============
