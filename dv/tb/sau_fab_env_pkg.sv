@@ -5,11 +5,13 @@
 package sau_fab_env_pkg;
 
   import sau_pkg::*;
-  import sau_fab_model_pkg::*;
+  import sau_tb_types_pkg::*;
+  import sau_ref_model_pkg::*;
 
   // ==========================================================================
   // Constants
   // ==========================================================================
+  localparam int unsigned NumSources    = NumReq;
   localparam int unsigned NumLocks      = 256;
   localparam int unsigned NumWords      = 4096;
   localparam int unsigned NumTags       = 64;
@@ -198,7 +200,7 @@ package sau_fab_env_pkg;
 
   class sau_fab_scoreboard;
 
-    sau_fab_model    model;
+    sau_ref_model    model;
     bit              enabled [GRP_COUNT];
     string           group_name [GRP_COUNT];
     longint unsigned passed;
@@ -253,7 +255,7 @@ package sau_fab_env_pkg;
     function void compare(longint cycle, sau_fab_in_t in, sau_fab_out_t out);
       sau_fab_out_t expected;
 
-      expected = model.predict(in);
+      expected = model.predict_channel(in);
       compared_cycles++;
 
       if (enabled[GRP_READY])
@@ -289,7 +291,7 @@ package sau_fab_env_pkg;
       held_valid        = in.rst_n === 1'b1 && out.rsp_valid === 1'b1 && in.rsp_ready !== 1'b1;
       held_rsp          = out.rsp;
 
-      model.step(in, out);
+      model.step_channel(in, out);
     endfunction
 
     // Valid while anything is pending, every transfer one of the pending
@@ -742,7 +744,7 @@ package sau_fab_env_pkg;
     endfunction
 
     function sau_fab_item lock_item(sau_op_e op, logic [7:0] lock);
-      sau_fab_item item = new(op, 1'($urandom()), {8'd0, lock}, random_data(), random_data());
+      sau_fab_item item = new(op, $urandom_range(1) != 0, {8'd0, lock}, random_data(), random_data());
       return item;
     endfunction
 
@@ -801,9 +803,9 @@ package sau_fab_env_pkg;
       logic [4:0]  bad_ops [$] = '{5'h0a, 5'h0b, 5'h0c, 5'h0d, 5'h0e, 5'h0f,
                                    5'h13, 5'h14, 5'h15, 5'h16, 5'h17, 5'h1e, 5'h1f};
       case ($urandom_range(8))
-        0: item = new(sau_op_e'(bad_ops[$urandom_range(bad_ops.size() - 1)]), 1'($urandom()),
+        0: item = new(sau_op_e'(bad_ops[$urandom_range(bad_ops.size() - 1)]), $urandom_range(1) != 0,
                       16'($urandom()));
-        1: item = new(sau_op_e'($urandom_range(9)), 1'($urandom()), {1'b1, 15'($urandom())});
+        1: item = new(sau_op_e'($urandom_range(9)), $urandom_range(1) != 0, {1'b1, 15'($urandom())});
         2: item = new(sau_op_e'($urandom_range(9)), 1'b1,
                       {1'b0, 12'($urandom()), 3'($urandom_range(7, 1))});
         3: item = new(sau_op_e'($urandom_range(9)), 1'b0,
@@ -1203,6 +1205,8 @@ package sau_fab_env_pkg;
 
   endclass
 
+  `include "sau_fab_coverage.svh"
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -1217,6 +1221,7 @@ package sau_fab_env_pkg;
     sau_fab_apb          apb;
     sau_fab_frame        frame;
     sau_fab_resets       resets;
+    sau_fab_coverage     cov;
 
     longint              cycle;
     longint              max_cycles = 200000;
@@ -1240,6 +1245,7 @@ package sau_fab_env_pkg;
       apb    = new();
       frame  = new();
       resets = new();
+      cov    = new();
       for (int s = 0; s < NumSources; s++) begin
         sources[s]        = new(s, shared, sb);
         master.sources[s] = sources[s];
@@ -1292,6 +1298,7 @@ package sau_fab_env_pkg;
       if (trace) print_trace(cycle, in, out, source_reset);
 
       master.observe(cycle, in, out, source_reset);
+      cov.sample(cycle, in, out, source_reset);
 
       // Response channel
       if (in.rst_n === 1'b1 && out.rsp_valid === 1'b1) begin
@@ -1391,6 +1398,7 @@ package sau_fab_env_pkg;
       $display("cycle %0d: %0d requests accepted, %0d answered, %0d discarded, %0d channel stalls, %0d ready stalls, %0d APB transfers, %0d source resets, %0d late drain acks, %0d recoveries",
                cycle, accepted, answered, dropped, master.stalled_cycles, ready.stalls, apb.transfers,
                resets.source_resets, l2.late_acks, recoveries);
+      cov.report();
       sb.report();
     endfunction
 
@@ -2334,6 +2342,8 @@ package sau_fab_env_pkg;
 
   endclass
 
+  `include "sau_fab_tests_bins.svh"
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -2345,6 +2355,7 @@ package sau_fab_env_pkg;
     test_fab_reset        reset;
     test_fab_tag_reuse    tag_reuse;
     test_fab_random       random;
+    test_fab_bins         fab_bins;
     case (name)
       "fab_smoke":        begin smoke = new(env);        return smoke;        end
       "fab_order":        begin order = new(env);        return order;        end
@@ -2353,6 +2364,7 @@ package sau_fab_env_pkg;
       "fab_reset":        begin reset = new(env);        return reset;        end
       "fab_tag_reuse":    begin tag_reuse = new(env);    return tag_reuse;    end
       "fab_random":       begin random = new(env);       return random;       end
+      "fab_bins":         begin fab_bins = new(env);     return fab_bins;     end
       default:            return null;
     endcase
   endfunction
