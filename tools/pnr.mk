@@ -65,7 +65,7 @@ pnr:
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_DIR)/steps.rpt
 	@failed=0; \
-	for step in pnr-synth pnr-gate pnr-flow pnr-eq pnr-report; do \
+	for step in pnr-synth pnr-gate pnr-gate-top pnr-flow pnr-eq pnr-report; do \
 	  start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory $$step; then result=pass; \
 	  else result=FAIL; failed=$$((failed + 1)); fi; \
