@@ -67,8 +67,9 @@ a macro get no tap cells.
 =========
 
 The figures below were measured by ``make pnr``, which synthesizes the
-block, lays it out, checks the routed netlist for equivalence with the RTL
-and runs the netlist from unknown state through reset.
+block, runs the netlist from unknown state through reset and through one
+cluster test, lays the block out and checks the routed netlist for
+equivalence with the RTL.
 
 ======================================  ==============  ==============
 Figure                                  Target          Measured
@@ -89,6 +90,7 @@ Worst ``rst_ni`` removal slack, WC      0 ps or more    +68.2 ps
 Worst ``rst_ni`` removal slack, BC      0 ps or more    +71.0 ps
 Routed netlist against the RTL          equivalent      equivalent
 Control outputs after reset from X      known           known
+Cluster test ``smoke_atomic``, netlist  pass            pass
 ======================================  ==============  ==============
 
 The equivalence check compares the macros at their pins and lets an unknown
@@ -97,7 +99,7 @@ the end of an array at the layout size: the class map registers above the
 configured ones, and the tile select of a single-tile memory lane.
 
 On 8 shared cores ``make pnr`` took 3 to 5 minutes, most of it in layout
-(162 s in the last run), with 13 s of synthesis and 21 s of equivalence.
+(146 s in the last run), with 11 s of synthesis and 25 s of equivalence.
 
 5 Gate level
 ============
@@ -111,3 +113,8 @@ between edges, and for 40 cycles after the release every control output
 must be known. The same run checks the reset timing of section 9.1 of the
 interface specification: no port is ready in cycle ``R``, every idle port is
 ready from ``R + 1``, and no drain request is raised in the quiet cycles.
+
+The cluster testbench also runs on the synthesized netlist, at the layout
+size and without its lock-invariant checker, which binds into the lock banks
+that the flat netlist no longer has. A stand-in for ``sau_cluster`` holds
+the netlist and stops the elaboration at any other configuration.
