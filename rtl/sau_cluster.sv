@@ -83,4 +83,53 @@ module sau_cluster
     .pslverr_o     (pslverr_o)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  localparam int unsigned NumBanks = Cfg.num_lock_banks;
+  localparam int unsigned NumLocks = Cfg.num_locks;
+
+  localparam logic [TicketW-1:0] TicketMask = TicketW'((1 << Cfg.ticket_bits) - 1);
+
+  if (Cfg.fabric) begin : g_cfg_check
+    $error("cluster build elaborated with a fabric configuration");
+  end
+
+  // Last serving value broadcast per lock, zero after the block reset
+  logic [NumLocks-1:0][TicketW-1:0] serving_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serving_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (bcast_o[b].valid) begin
+          serving_q[bcast_o[b].lock] <= bcast_o[b].serving;
+        end
+      end
+    end
+  end
+
+  // Each advance moves serving by one plus its skips, and a lock never has
+  // more than num_req tickets outstanding.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_lane_check
+    logic [TicketW-1:0] step;
+
+    assign step = (bcast_o[b].serving - serving_q[bcast_o[b].lock]) & TicketMask;
+
+    assert property (bcast_o[b].valid |-> (bcast_o[b].lock & LockIdW'(NumBanks - 1)) == LockIdW'(b))
+    else $error("lane %0d broadcast lock %0d of another bank", b, bcast_o[b].lock);
+
+    assert property (bcast_o[b].valid |-> step != '0 && 32'(step) <= Cfg.num_req)
+    else $error("lane %0d: lock %0d serving went from %0d to %0d", b, bcast_o[b].lock,
+                serving_q[bcast_o[b].lock], bcast_o[b].serving);
+  end
+`endif
+
 endmodule

@@ -368,4 +368,196 @@ module sau_core
     .reflagged_o   (reflagged)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  localparam int unsigned Latency     = 4;
+  localparam int unsigned QueueDepth  = Cfg.port_queue_depth;
+  localparam int unsigned QueuedW     = $clog2(QueueDepth + 2);
+  localparam int unsigned QuietCycles = Cfg.drain_quiet_cycles;
+  localparam int unsigned QuietW      = $clog2(QuietCycles + 1);
+
+  localparam logic [11:0] AddrId      = 12'h000;
+  localparam logic [11:0] AddrConfig  = 12'h004;
+  localparam logic [11:0] AddrCmd     = 12'h010;
+  localparam logic [31:0] IdValue     = 32'h5341_0100;
+
+  // --------------------------------------------------------------------------
+  // Block reset
+  // --------------------------------------------------------------------------
+  logic              running_q;
+  logic [QuietW-1:0] since_reset_q;
+  logic              quiet;
+
+  assign quiet = since_reset_q < QuietW'(QuietCycles);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q     <= 1'b0;
+      since_reset_q <= '0;
+    end else begin
+      running_q <= 1'b1;
+      if (quiet) begin
+        since_reset_q <= since_reset_q + QuietW'(1);
+      end
+    end
+  end
+
+  // These two are sampled while the block reset is asserted too, so they
+  // override the default disable.
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      !(rst_ni && running_q) |-> req_ready_o == '0)
+  else $error("port ready during the block reset or in its first cycle after");
+
+  assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni |-> drain_req_o == '0)
+  else $error("drain request high during the block reset");
+
+  // --------------------------------------------------------------------------
+  // Port queues
+  // --------------------------------------------------------------------------
+  logic [ NumReq-1:0]              accepted;
+  logic [ NumReq-1:0]              taken;
+  logic [ NumReq-1:0][QueuedW-1:0] queued_q;
+  logic [ NumReq-1:0]              queue_room;
+  logic [ NumReq-1:0]              queue_empty;
+
+  // Acceptance by any target, the error path included
+  assign accepted = u_ingress.pop;
+  assign taken    = req_valid_i & req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        if (in_reset_q[r]) begin
+          queued_q[r] <= '0;
+        end else begin
+          queued_q[r] <= queued_q[r] + QueuedW'(taken[r]) - QueuedW'(accepted[r]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      queue_room[r]  = queued_q[r] < QueuedW'(QueueDepth);
+      queue_empty[r] = queued_q[r] == '0;
+    end
+  end
+
+  assert property (($past(~req_rst_ni) & req_ready_o) == '0)
+  else $error("port ready while its requester is in reset: %h", $past(~req_rst_ni) & req_ready_o);
+
+  assert property (req_ready_o == (queue_room & ~in_reset_q))
+  else $error("port ready disagrees with queue room: ready %h, room %h", req_ready_o, queue_room);
+
+  assert property ((accepted & queue_empty) == '0)
+  else $error("acceptance from an empty port queue: %h", accepted & queue_empty);
+
+  // --------------------------------------------------------------------------
+  // Responses
+  // --------------------------------------------------------------------------
+  // due_q[i] holds the acceptances of i + 1 cycles ago that no requester
+  // reset has killed since.
+  logic [Latency-1:0][NumReq-1:0] due_q;
+  logic [ NumReq-1:0]             answer_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q <= '0;
+    end else begin
+      due_q[0] <= accepted;
+      for (int unsigned i = 1; i < Latency; i++) begin
+        due_q[i] <= due_q[i-1] & ~in_reset_q;
+      end
+    end
+  end
+
+  assign answer_due = due_q[Latency-1] & ~in_reset_q;
+
+  assert property ((answer_due & ~rsp_valid_o) == '0)
+  else $error("accepted request not answered four cycles later: %h", answer_due & ~rsp_valid_o);
+
+  assert property ((rsp_valid_o & ~answer_due) == '0)
+  else $error("response without a live acceptance four cycles before: %h", rsp_valid_o & ~answer_due);
+
+  // --------------------------------------------------------------------------
+  // Grants
+  // --------------------------------------------------------------------------
+  logic [NumReq-1:0] granted;
+
+  always_comb begin
+    granted = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned r = 0; r < NumReq; r++) begin
+        if (grant[b].valid && grant[b].req_id == ReqIdW'(r)) begin
+          granted[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property ((granted & in_reset_q) == '0)
+  else $error("waiter granted while in reset: %h", granted & in_reset_q);
+
+  // --------------------------------------------------------------------------
+  // Drain handshake
+  // --------------------------------------------------------------------------
+  assert property (quiet |-> drain_req_o == '0)
+  else $error("drain request high within %0d cycles of the block reset", QuietCycles);
+
+  assert property (($past(drain_ack_i) & drain_req_o) == '0)
+  else $error("drain request high in the cycle after an acknowledgment: %h",
+              $past(drain_ack_i) & drain_req_o);
+
+  assert property (($past(drain_req_o & ~drain_ack_i) & ~drain_req_o) == '0)
+  else $error("drain request fell without an acknowledgment: %h",
+              $past(drain_req_o & ~drain_ack_i) & ~drain_req_o);
+
+  // The L2 may still acknowledge a drain abandoned by the block reset, but
+  // only within the quiet period. No other drain is ever abandoned.
+  assert property (!quiet |-> (drain_ack_i & ~drain_req_o) == '0)
+  else $error("drain acknowledgment without a request: %h", drain_ack_i & ~drain_req_o);
+
+  // --------------------------------------------------------------------------
+  // APB
+  // --------------------------------------------------------------------------
+  logic apb_setup;
+  logic apb_access;
+  logic apb_read;
+  logic cmd_write;
+
+  assign apb_setup  = psel_i && !penable_i;
+  assign apb_access = psel_i && penable_i;
+  assign apb_read   = apb_access && !pwrite_i && pready_o;
+  assign cmd_write  = pwrite_i && {paddr_i[11:2], 2'b00} == AddrCmd
+                   && 32'(pwdata_i[LockIdW-1:0]) < Cfg.num_locks;
+
+  assert property (pslverr_o |-> apb_access && pready_o)
+  else $error("PSLVERR outside the last cycle of an access phase");
+
+  assert property (apb_access && $past(apb_setup) && !cmd_write |-> pready_o)
+  else $error("register access not completed in its first access cycle");
+
+  assert property (cmd_accept |-> ##2 apb_access && pready_o)
+  else $error("command write not completed two cycles after its acceptance");
+
+  assert property (apb_access && cmd_write && pready_o |-> $past(cmd_accept, 2))
+  else $error("command write completed without its command accepted two cycles before");
+
+  assert property (apb_read && {paddr_i[11:2], 2'b00} == AddrId |-> prdata_o == IdValue)
+  else $error("ID read returned %h", prdata_o);
+
+  assert property (apb_read && {paddr_i[11:2], 2'b00} == AddrConfig
+                   |-> prdata_o == {7'd0, Cfg.fabric, 4'd0, 4'(NumBanks), 8'(Cfg.num_cores), 8'(NumReq)})
+  else $error("CONFIG read returned %h", prdata_o);
+`endif
+
 endmodule

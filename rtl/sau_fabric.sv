@@ -157,6 +157,130 @@ module sau_fabric
     assert property (port_valid[s] && !port_ready[s] && req_rst_ni[s] |=> port_valid[s])
     else $error("virtual port %0d withdrew a request it offered", s);
   end
+
+  // --------------------------------------------------------------------------
+  // Block and source resets
+  // --------------------------------------------------------------------------
+  localparam int unsigned Depth  = Cfg.fabric_table_depth;
+  localparam int unsigned CountW = $clog2(Depth + 2);
+
+  logic              running_q;
+  logic [NumReq-1:0] source_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q      <= 1'b0;
+      source_reset_q <= '1;
+    end else begin
+      running_q      <= 1'b1;
+      source_reset_q <= ~req_rst_ni;
+    end
+  end
+
+  // Sampled while the block reset is asserted too
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      !(rst_ni && running_q) |-> !fab_req_ready_o)
+  else $error("request channel ready during the block reset or in its first cycle after");
+
+  // --------------------------------------------------------------------------
+  // Outstanding requests
+  // --------------------------------------------------------------------------
+  // A source in reset loses every entry except a response already on the
+  // channel, which stays until it is taken.
+  logic [NumReq-1:0]             stored;
+  logic [NumReq-1:0]             presented;
+  logic [NumReq-1:0]             answered;
+  logic [NumReq-1:0]             outstanding;
+  logic [NumReq-1:0][CountW-1:0] count_q;
+  int unsigned                   total;
+
+  always_comb begin
+    total = 0;
+    for (int unsigned s = 0; s < NumReq; s++) begin
+      stored[s] = fab_req_valid_i && fab_req_ready_o && fab_req_i.source == SourceW'(s)
+               && !source_reset_q[s];
+      presented[s] = fab_rsp_valid_o && fab_rsp_o.kind == FAB_RSP
+                  && fab_rsp_o.source == SourceW'(s);
+      answered[s] = presented[s] && fab_rsp_ready_i;
+      outstanding[s] = count_q[s] != '0;
+      total += 32'(count_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumReq; s++) begin
+        if (source_reset_q[s]) begin
+          count_q[s] <= CountW'(presented[s] && !fab_rsp_ready_i);
+        end else begin
+          count_q[s] <= count_q[s] + CountW'(stored[s]) - CountW'(answered[s]);
+        end
+      end
+    end
+  end
+
+  assert property (total <= Depth)
+  else $error("%0d requests outstanding, the table holds %0d", total, Depth);
+
+  assert property (running_q |-> fab_req_ready_o == (total < Depth))
+  else $error("request channel ready %0b with %0d requests outstanding", fab_req_ready_o, total);
+
+  assert property ((presented & ~outstanding) == '0)
+  else $error("response for a source with no request outstanding: %h", presented & ~outstanding);
+
+  assert property ((presented & source_reset_q) != '0 |-> $past(fab_rsp_valid_o && !fab_rsp_ready_i))
+  else $error("response presented for a source in reset: %h", presented & source_reset_q);
+
+  assert property (fab_rsp_valid_o && !fab_rsp_ready_i |=> fab_rsp_valid_o && $stable(fab_rsp_o))
+  else $error("response channel changed before its transfer was taken");
+
+  // --------------------------------------------------------------------------
+  // Now-serving messages
+  // --------------------------------------------------------------------------
+  // An advance waits for its bank's message entry, so a message always
+  // belongs to the last grant of its lock's bank.
+  logic       [NumBanks-1:0] owed_q;
+  sau_grant_t [NumBanks-1:0] last_grant_q;
+  logic       [NumBanks-1:0] message;
+  logic       [NumBanks-1:0] message_taken;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      message[b] = fab_rsp_valid_o && fab_rsp_o.kind == FAB_SERVING
+                && (fab_rsp_o.rsp.data[LockIdW-1:0] & LockIdW'(NumBanks - 1)) == LockIdW'(b);
+      message_taken[b] = message[b] && fab_rsp_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q       <= '0;
+      last_grant_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (grant[b].valid) begin
+          owed_q[b]       <= 1'b1;
+          last_grant_q[b] <= grant[b];
+        end else if (message_taken[b]) begin
+          owed_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_message_check
+    assert property (message[b] |-> owed_q[b]
+                                     && fab_rsp_o.source == SourceW'(last_grant_q[b].req_id)
+                                     && fab_rsp_o.rsp.data[LockIdW-1:0] == last_grant_q[b].lock
+                                     && fab_rsp_o.rsp.data[LockIdW+:TicketW] == last_grant_q[b].ticket)
+    else $error("now-serving message of bank %0d without its grant", b);
+
+    assert property (message[b] |-> fab_rsp_o.tag == '0 && fab_rsp_o.rsp.status == ST_OK
+                                     && fab_rsp_o.rsp.data[DataW-1:LockIdW+TicketW] == '0)
+    else $error("now-serving message of bank %0d with stray fields", b);
+  end
 `endif
 
 endmodule
