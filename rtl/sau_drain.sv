@@ -248,11 +248,13 @@ module sau_drain
     // Entry update
     // ------------------------------------------------------------------------
     // A rise covers every entry present now, and an acknowledgment completes
-    // every covered one. A written slot starts neither covered nor done. This
-    // cycle's pop is left out here and applied through pop_hit_q.
+    // every covered one. This cycle's pop is left out here and applied
+    // through pop_hit_q. A push only writes a slot that is empty now, so a
+    // written slot starts neither covered nor done without looking at the
+    // push, which arrives late from the lock banks.
     assign valid_d   = (valid_now & ~drop_hit) | write;
-    assign covered_d = valid_d & ~write & (rise ? valid_now : covered_now);
-    assign done_d    = valid_d & ~write & (ack_taken ? covered_now : done_now);
+    assign covered_d = (rise ? valid_now : covered_now) & ~drop_hit;
+    assign done_d    = (ack_taken ? covered_now : done_now) & ~drop_hit;
 
     for (genvar i = 0; i < Depth; i++) begin : g_entry
       assign age_d[i] = !(valid_now[i] && done_now[i]) ? '0
