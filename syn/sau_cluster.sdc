@@ -11,6 +11,12 @@ set clock_period 2222
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
+# The clock is ideal before layout, so 100 ps of setup uncertainty stands in
+# for the skew and jitter of the clock tree. It also keeps every path at
+# least 100 ps inside the period, which synthesis would otherwise give back
+# for area.
+set_clock_uncertainty -setup 100 [get_clocks clk_i]
+
 # ============================================================================
 # Port budgets
 # ============================================================================
