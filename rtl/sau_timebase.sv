@@ -19,6 +19,24 @@ module sau_timebase
 );
 
   // ==========================================================================
+  // Frame incrementer
+  // ==========================================================================
+  // The carry into each bit is the AND of all bits below it, built as a
+  // prefix tree. Left to itself, synthesis ripples the 41-bit increment to
+  // save area and misses the clock.
+  function automatic logic [FrameW-1:0] frame_increment(logic [FrameW-1:0] value);
+    logic [FrameW-1:0] ones_below;
+
+    ones_below = value;
+    for (int unsigned span = 1; span < FrameW; span *= 2) begin
+      for (int unsigned bit_index = FrameW - 1; bit_index >= span; bit_index--) begin
+        ones_below[bit_index] = ones_below[bit_index] & ones_below[bit_index-span];
+      end
+    end
+    return value ^ {ones_below[FrameW-2:0], 1'b1};
+  endfunction
+
+  // ==========================================================================
   // Counter
   // ==========================================================================
   // The pulse is only registered, as reload_q, and the reload is applied at
@@ -55,8 +73,8 @@ module sau_timebase
   logic [FrameW-1:0] frame_next;
   logic [FrameW-1:0] frame_plus_next;
 
-  assign frame_next      = frame_q + 1'b1;
-  assign frame_plus_next = frame_plus_q + 1'b1;
+  assign frame_next      = frame_increment(frame_q);
+  assign frame_plus_next = frame_increment(frame_plus_q);
   assign cycle_wrap      = &cycle_q;
 
   always_comb begin
