@@ -331,11 +331,29 @@ module sau_mem_lane
     sum = propagate_bits[0] ^ {generate_bits[PrefixLevels][DataW-2:0], 1'b0};
   end
 
+  // Unsigned half compare
+  // Reduced as a tree of (greater, equal) pairs, from bit pairs up to the
+  // whole half. A plain compare in this loop is mapped to a ripple chain.
+  function automatic logic half_less(logic [HalfW-1:0] left, logic [HalfW-1:0] right);
+    logic [HalfW-1:0] greater;
+    logic [HalfW-1:0] equal;
+
+    greater = left & ~right;
+    equal   = ~(left ^ right);
+    for (int unsigned span = 1; span < HalfW; span *= 2) begin
+      for (int unsigned index = 0; index + span < HalfW; index += 2 * span) begin
+        greater[index] = greater[index+span] || (equal[index+span] && greater[index]);
+        equal[index]   = equal[index+span] && equal[index];
+      end
+    end
+    return !greater[0] && !equal[0];
+  endfunction
+
   // Compare by halves
   // The 64-bit order is the upper half's order, signed or not, then the
   // unsigned order of the lower half.
-  assign less_low_unsigned  = s3_old_q[HalfW-1:0] < s3_operand_q[HalfW-1:0];
-  assign less_high_unsigned = s3_old_q[DataW-1:HalfW] < s3_operand_q[DataW-1:HalfW];
+  assign less_low_unsigned  = half_less(s3_old_q[HalfW-1:0], s3_operand_q[HalfW-1:0]);
+  assign less_high_unsigned = half_less(s3_old_q[DataW-1:HalfW], s3_operand_q[DataW-1:HalfW]);
   assign equal_high         = s3_old_q[DataW-1:HalfW] == s3_operand_q[DataW-1:HalfW];
 
   always_comb begin
