@@ -210,14 +210,17 @@ be refused without touching state goes to the error path. The checks are
 applied in the order below, and the first that fails gives the status.
 
 #. ``op`` is not in the table of section 3.2: ``ST_BAD_OP``.
-#. Memory operation with ``addr[15]`` set: ``ST_RANGE``.
+#. Memory operation with a word address ``w`` of
+   ``num_mem_banks × words_per_bank`` or more (``addr[15]`` set in the full
+   builds): ``ST_RANGE``.
 #. Memory operation not aligned (``addr[2:0]`` nonzero for 64 bits,
    ``addr[1:0]`` nonzero for 32 bits): ``ST_MISALIGNED``.
 #. Lock operation with ``addr[15:8]`` nonzero or a lock number of
    ``num_locks`` or more: ``ST_RANGE``.
 #. Doorbell operation other than ``OP_TIME_READ`` with ``addr[15:9]``
    nonzero, a core of ``num_cores`` or more, or a doorbell of
-   ``doorbells_per_core`` or more: ``ST_RANGE``.
+   ``doorbells_per_core`` or more: ``ST_RANGE``. The doorbell number is not
+   checked for ``OP_DB_CLAIM`` and ``OP_DB_ENABLE``, which ignore it.
 
 The error path accepts a request in the first cycle in which it is at the
 head of its port queue and answers with the common latency.
@@ -238,7 +241,10 @@ doorbell     doorbell ``addr[4:0]``, core ``addr[8:5]``; ``OP_DB_CLAIM`` and
 ===========  ===========================================================================
 
 Word ``w`` lies in memory bank ``w[1:0]``, lane ``w[2]`` of that bank and
-row ``w[11:3]``. The eight lanes are numbered ``w[2:0]``.
+row ``w[11:3]``. The eight lanes are numbered ``w[2:0]``. In a build of
+another size, word ``w`` lies in lane ``w mod L`` of the
+``L = num_mem_banks × lanes_per_bank`` lanes, and lane ``k`` belongs to
+memory bank ``k mod num_mem_banks``.
 
 4 Request path and timing
 =========================
@@ -510,12 +516,14 @@ Opcode                Effect at the end of ``x``                                
 ``OP_DB_DISARM``      armed cleared                                                   ``data[0]``: it was armed and had
                                                                                       not fired in ``x``
 ``OP_DB_CLAIM``       the pending bits of the start of ``x`` are cleared              those pending bits
-``OP_DB_ENABLE``      enable mask set to ``data[31:0]``                               previous mask
+``OP_DB_ENABLE``      enable mask set to ``data[D-1:0]``                              previous mask
 ``OP_TIME_READ``      none                                                            time base of ``x``
 ====================  ==============================================================  ===================================
 
-An operation on the doorbells of a core that is in reset in ``x``, other
-than ``OP_TIME_READ``, is refused with ``ST_IN_RESET``.
+The enable mask has one bit per doorbell (``D = doorbells_per_core``), and
+response bits above it read as zero. An operation on the doorbells of a core
+that is in reset in ``x``, other than ``OP_TIME_READ``, is refused with
+``ST_IN_RESET``.
 
 7.3 Firing and interrupts
 -------------------------
@@ -696,6 +704,9 @@ Offset      Name                 Access  Fields
                                          bits ``[2·(l mod 16) + 1 : 2·(l mod 16)]``
 ==========  ===================  ======  ==========================================================
 
+Only the ``CLASS_MAP`` registers that hold a lock of the build exist
+(registers 0 to ``⌈num_locks / 16⌉ − 1``), and the others are unmapped.
+
 ``sup_irq_o`` is high in every cycle in which a bit of ``IRQ_STATUS`` is set
 whose enable in ``CTRL`` is set. ``IRQ_STATUS[1]`` is set at the end of the
 cycle in which a refused command completes, so it reads as set, and raises
@@ -711,6 +722,9 @@ timestamp rules of section 4.3. When the bank accepts the command in cycle
 ``CMD_STATUS`` and the inspect registers hold the result from that cycle.
 While a command is offered, ``pready_o`` stays low.
 
+* A command naming a lock of ``num_locks`` or more is refused at once. Its
+  write completes in its first access cycle with ``pslverr_o`` high, and
+  ``CMD_STATUS`` reads ``ST_RANGE``.
 * Inspect copies the lock's state into ``INSPECT0`` and ``INSPECT1`` and
   always succeeds.
 * Force-advance is refused with ``ST_STALE`` unless the lock is HELD or
