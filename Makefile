@@ -12,6 +12,12 @@ SLANG        ?= slang
 SIM_FILES    := rtl/asap7/fakeregfile_128x64.sv
 UNITS        := mem_lane lock_bank drain ingress doorbell fairness resp fabric_if
 
+# Every Verilator test build is a coverage build and starts from random
+# register contents, as the simulator of record starts from X
+COVER_CONFIG := dv/cover/exclusions.vlt
+VL_COVER     := --coverage-line --coverage-user --x-assign unique --x-initial unique $(COVER_CONFIG)
+VL_RANDOM    := +verilator+rand+reset+2
+
 .PHONY: all ci lint elab test test-unit test-unit-vl model clean FORCE
 
 all: lint test elab
@@ -19,7 +25,7 @@ all: lint test elab
 # What CI runs: every step, then one closing line over the steps
 ci:
 	@passed=0; failed=0; \
-	for step in lint elab test mutants formal; do \
+	for step in lint elab test coverage formal mutants; do \
 	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "step $$step failed"; fi; \
 	done; \
@@ -66,17 +72,20 @@ $(BUILD)/unit/%.pass: FORCE
 	status=$$?; echo "unit $*: $$(grep -E "^[0-9]+ passed, [0-9]+ failed" $(BUILD)/unit/$*.log | tail -n 1)"; \
 	[ $$status -eq 0 ] && $(call RESULT_OK,$(BUILD)/unit/$*.log) && touch $@
 
-# Lint waivers of a unit bench, where it has them, go ahead of its files
+# Lint waivers of a unit bench, where it has them, go ahead of its files.
+# The coverage data of a failed run are deleted.
 $(BUILD)/unit-vl/%.pass: FORCE
 	@mkdir -p $(BUILD)/unit-vl/$*
-	@rm -f $@
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	@rm -f $@ $(BUILD)/unit-vl/$*.dat
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVER) \
 	  -j 2 --top-module tb_$* $(wildcard dv/unit/$*/lint.vlt) -f dv/unit/$*/files.f \
 	  -Mdir $(BUILD)/unit-vl/$* -o vtb > $(BUILD)/unit-vl/$*.build.log 2>&1 \
 	  || { echo "unit $* (Verilator): build failed"; exit 1; }
-	@$(BUILD)/unit-vl/$*/vtb +verilator+seed+1 +seed=1 > $(BUILD)/unit-vl/$*.log 2>&1; \
+	@$(BUILD)/unit-vl/$*/vtb +verilator+seed+1 +seed=1 $(VL_RANDOM) \
+	  +verilator+coverage+file+$(BUILD)/unit-vl/$*.dat > $(BUILD)/unit-vl/$*.log 2>&1; \
 	status=$$?; echo "unit $* (Verilator): $$(grep -E "^[0-9]+ passed, [0-9]+ failed" $(BUILD)/unit-vl/$*.log | tail -n 1)"; \
-	[ $$status -eq 0 ] && $(call RESULT_OK,$(BUILD)/unit-vl/$*.log) && touch $@
+	if [ $$status -eq 0 ] && $(call RESULT_OK,$(BUILD)/unit-vl/$*.log); then touch $@; \
+	else rm -f $(BUILD)/unit-vl/$*.dat; exit 1; fi
 
 FORCE:
 
@@ -97,6 +106,11 @@ include dv/mutants/mutants.mk
 # ============================================================================
 -include dv/formal/formal.mk
 -include dv/fab.mk
+
+# ============================================================================
+# Coverage
+# ============================================================================
+include dv/cover/cover.mk
 
 clean:
 	rm -rf $(BUILD)

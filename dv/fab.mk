@@ -15,7 +15,7 @@ FAB_TIMEOUT  ?= 1200
 FAB_JOBS     ?= $(shell nproc)
 
 # Runs are judged as the cluster runs are (RUN_LIST of dv.mk)
-FAB_RUN_ALL = $(call RUN_LIST,$(1),$(2),$(FAB_TESTS),$(FAB_KNOWN),$(FAB_TIMEOUT))
+FAB_RUN_ALL = $(call RUN_LIST,$(1),$(2),$(FAB_TESTS),$(FAB_KNOWN),$(FAB_TIMEOUT),$(3))
 
 .PHONY: test-fab test-fab-vl
 
@@ -28,12 +28,13 @@ test-fab:
 # ============================================================================
 # Verilator
 # ============================================================================
-$(FAB_VL_BIN): $(FAB_FILES) $(wildcard rtl/*.sv rtl/*.f rtl/asap7/*.sv) \
+$(FAB_VL_BIN): $(FAB_FILES) $(COVER_CONFIG) $(wildcard rtl/*.sv rtl/*.f rtl/asap7/*.sv) \
                dv/tb/sau_fab_model_pkg.sv dv/tb/sau_fab_env_pkg.sv dv/tb/tb_fabric.sv
 	@mkdir -p $(FAB_VL_DIR)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_fabric \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVER) --top-module tb_fabric \
 	  -f $(FAB_FILES) -Mdir $(FAB_VL_DIR)/obj -o vtb -j $(FAB_JOBS) \
 	  > $(FAB_VL_DIR)/build.log 2>&1 || { tail -n 20 $(FAB_VL_DIR)/build.log; exit 1; }
 
 test-fab-vl: $(FAB_VL_BIN)
-	$(call FAB_RUN_ALL,$(FAB_VL_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed +verilator+error+limit+1000000 $$args,$(FAB_VL_DIR))
+	$(call FAB_RUN_ALL,$(FAB_VL_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed $(VL_RANDOM) \
+	  +verilator+coverage+file+$$data +verilator+error+limit+1000000 $$args,$(FAB_VL_DIR),$(FAB_VL_DIR)/cov)
