@@ -3093,6 +3093,8 @@ package sau_tests_pkg;
 
   endclass
 
+  `include "sau_tests_cover.svh"
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -3123,6 +3125,8 @@ package sau_tests_pkg;
     test_stale_release  stale_release;
     test_parallel_release parallel_release;
     test_reset_states   reset_states;
+    test_queue_full     queue_full;
+    test_apb_reset      apb_reset;
     case (name)
       "smoke_atomic":   begin smoke_atomic   = new(env); return smoke_atomic;   end
       "smoke_take":     begin smoke_take     = new(env); return smoke_take;     end
@@ -3150,6 +3154,8 @@ package sau_tests_pkg;
       "stale_release":  begin stale_release  = new(env); return stale_release;  end
       "parallel_release": begin parallel_release = new(env); return parallel_release; end
       "reset_states":   begin reset_states   = new(env); return reset_states;   end
+      "queue_full":     begin queue_full     = new(env); return queue_full;     end
+      "apb_reset":      begin apb_reset      = new(env); return apb_reset;      end
       default:          return null;
     endcase
   endfunction
