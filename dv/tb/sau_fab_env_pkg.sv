@@ -2334,6 +2334,8 @@ package sau_fab_env_pkg;
 
   endclass
 
+  `include "sau_fab_tests_cover.svh"
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -2345,6 +2347,7 @@ package sau_fab_env_pkg;
     test_fab_reset        reset;
     test_fab_tag_reuse    tag_reuse;
     test_fab_random       random;
+    test_fab_held_completion held_completion;
     case (name)
       "fab_smoke":        begin smoke = new(env);        return smoke;        end
       "fab_order":        begin order = new(env);        return order;        end
@@ -2353,6 +2356,7 @@ package sau_fab_env_pkg;
       "fab_reset":        begin reset = new(env);        return reset;        end
       "fab_tag_reuse":    begin tag_reuse = new(env);    return tag_reuse;    end
       "fab_random":       begin random = new(env);       return random;       end
+      "fab_held_completion": begin held_completion = new(env); return held_completion; end
       default:            return null;
     endcase
   endfunction
