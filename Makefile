@@ -62,8 +62,9 @@ test: test-unit test-unit-vl test-top test-top-vl test-fab test-fab-vl
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNITS)))
 test-unit-vl: $(addprefix $(BUILD)/unit-vl/,$(addsuffix .pass,$(UNITS)))
 
-# A run passes only with exit status zero and a closing line with no failure
-RESULT_OK = grep -Eq '^[0-9]+ passed, 0 failed' $(1) && ! grep -Eq '^[0-9]+ passed, [1-9]' $(1)
+# A run passes only with exit status zero and a closing line with at least
+# one check passed and none failed
+RESULT_OK = grep -Eq '^[1-9][0-9]* passed, 0 failed' $(1) && ! grep -Eq '^[0-9]+ passed, [1-9]' $(1)
 
 $(BUILD)/unit/%.pass: FORCE
 	@mkdir -p $(dir $@)
