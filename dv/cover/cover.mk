@@ -22,53 +22,63 @@ LCOV_RC           := --rc branch_coverage=1
 # Every Verilator run of `make test` writes its own data file, and a run that
 # fails leaves none. The runs are redone only when a file is missing or older
 # than its binary, so CI runs each test once. A unit binary has no make
-# dependencies, so its data are compared with the sources as well.
+# dependencies, so its data are compared with the sources as well. Problems
+# are collected in problems.txt, so that the figures are still printed.
 coverage-data: $(TOP_VL_BIN) $(FAB_VL_BIN)
 	@mkdir -p $(COVER_DIR)
 	@fresh() { ref=$$1; shift; for file; do [ -f "$$file" ] && [ "$$file" -nt "$$ref" ] || return 1; done; }; \
 	listed() { awk -v dir=$$2 '!/^#/ && NF { print dir "/" $$1 "." $$2 ".dat" }' $$1; }; \
-	status=0; \
+	problems=$(COVER_DIR)/problems.txt; : > $$problems; \
 	for unit in $(UNITS); do \
 	  dir=$(BUILD)/unit-vl; \
 	  newest=$$(ls -t $$dir/$$unit/vtb $(COVER_CONFIG) rtl/*.sv dv/unit/$$unit/* 2>/dev/null | head -n 1); \
 	  fresh $$newest $$dir/$$unit.dat $$dir/$$unit.pass || \
-	    $(MAKE) --no-print-directory $$dir/$$unit.pass || status=1; \
+	    $(MAKE) --no-print-directory $$dir/$$unit.pass || echo "unit $$unit failed" >> $$problems; \
 	done; \
 	fresh $(TOP_VL_BIN) $$(listed $(TOP_TESTS) $(TOP_VL_DIR)/cov) || \
-	  $(MAKE) --no-print-directory test-top-vl || status=1; \
+	  $(MAKE) --no-print-directory test-top-vl || echo "cluster runs failed" >> $$problems; \
 	fresh $(FAB_VL_BIN) $$(listed $(FAB_TESTS) $(FAB_VL_DIR)/cov) || \
-	  $(MAKE) --no-print-directory test-fab-vl || status=1; \
+	  $(MAKE) --no-print-directory test-fab-vl || echo "fabric runs failed" >> $$problems; \
 	: > $(COVER_DIR)/files.txt; \
 	for unit in $(UNITS); do \
 	  echo $(BUILD)/unit-vl/$$unit.dat >> $(COVER_DIR)/files.txt; \
-	  [ -f $(BUILD)/unit-vl/$$unit.pass ] || { echo "coverage: unit $$unit has no passing run"; status=1; }; \
 	done; \
 	listed $(TOP_TESTS) $(TOP_VL_DIR)/cov >> $(COVER_DIR)/files.txt; \
 	listed $(FAB_TESTS) $(FAB_VL_DIR)/cov >> $(COVER_DIR)/files.txt; \
 	while read -r file; do \
-	  [ -f "$$file" ] || { echo "coverage: missing data file $$file"; status=1; }; \
+	  [ -f "$$file" ] || echo "missing data file $$file" >> $$problems; \
 	done < $(COVER_DIR)/files.txt; \
-	[ $$status -eq 0 ]
+	sed 's/^/coverage: /' $$problems
 
 # ============================================================================
 # Merge and judge
 # ============================================================================
-# Both checks run and report before the target fails. Figures count the
-# design's own files under rtl/ only.
+# A source construct has one point per build and per configuration, told
+# apart by the hierarchy and by the module name's parameter suffix. Both are
+# dropped before the figures are taken, so that each construct counts once
+# and is covered when any run reaches it. The functional check reads the
+# merged data as written.
+COVER_FLATTEN := s/\x01h\x02[^\x01']*//; \
+                 s/(\x01page\x02v_[a-z]+\/[A-Za-z0-9]+(_[A-Za-z0-9]+)*)__[^\x01']*/\1/
+
 coverage: coverage-data
-	@rm -f $(COVER_DIR)/merged.dat $(COVER_DIR)/merged.info $(COVER_DIR)/rtl.info
-	@$(VERILATOR_COV) --write $(COVER_DIR)/merged.dat --write-info $(COVER_DIR)/merged.info \
-	  $$(cat $(COVER_DIR)/files.txt) > $(COVER_DIR)/merge.log 2>&1 \
+	@rm -f $(COVER_DIR)/merged.dat $(COVER_DIR)/rtl.dat $(COVER_DIR)/merged.info $(COVER_DIR)/rtl.info
+	@existing=$$(while read -r file; do [ -f "$$file" ] && echo $$file; done < $(COVER_DIR)/files.txt); \
+	$(VERILATOR_COV) --write $(COVER_DIR)/merged.dat $$existing > $(COVER_DIR)/merge.log 2>&1 \
 	  || { cat $(COVER_DIR)/merge.log; echo "coverage: merge failed"; exit 1; }
+	@LC_ALL=C sed -E "$(COVER_FLATTEN)" $(COVER_DIR)/merged.dat > $(COVER_DIR)/rtl.dat
+	@$(VERILATOR_COV) --write-info $(COVER_DIR)/merged.info $(COVER_DIR)/rtl.dat >> $(COVER_DIR)/merge.log 2>&1 \
+	  || { cat $(COVER_DIR)/merge.log; echo "coverage: info file not written"; exit 1; }
 	@$(LCOV) $(LCOV_RC) --extract $(COVER_DIR)/merged.info '*rtl/*' \
 	  -o $(COVER_DIR)/rtl.info > $(COVER_DIR)/extract.log 2>&1 \
 	  || { cat $(COVER_DIR)/extract.log; echo "coverage: extract failed"; exit 1; }
 	@$(LCOV) $(LCOV_RC) --summary $(COVER_DIR)/rtl.info > $(COVER_DIR)/summary.txt 2>&1; \
 	$(GENHTML) $(LCOV_RC) --quiet --output-directory $(COVER_DIR)/html $(COVER_DIR)/rtl.info \
 	  > $(COVER_DIR)/genhtml.log 2>&1 || echo "coverage: HTML report not written (genhtml.log)"; \
-	$(VERILATOR_COV) --annotate $(COVER_DIR)/annotated --annotate-min 1 $(COVER_DIR)/merged.dat \
+	$(VERILATOR_COV) --annotate $(COVER_DIR)/annotated --annotate-min 1 $(COVER_DIR)/rtl.dat \
 	  > $(COVER_DIR)/annotate.log 2>&1 || echo "coverage: annotation not written (annotate.log)"; \
 	status=0; \
+	[ ! -s $(COVER_DIR)/problems.txt ] || { echo "coverage: incomplete data (problems.txt)"; status=1; }; \
 	for kind in lines branches; do \
 	  min=$(COVER_LINE_MIN); [ $$kind = lines ] || min=$(COVER_BRANCH_MIN); \
 	  counts=$$(sed -n "s/^ *$$kind\.*: *[0-9.]*% (\([0-9]*\) of \([0-9]*\) $$kind)$$/\1 \2/p" \
