@@ -3093,6 +3093,8 @@ package sau_tests_pkg;
 
   endclass
 
+  `include "sau_tests_cover.svh"
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -3130,6 +3132,8 @@ package sau_tests_pkg;
     test_event_burst    event_burst;
     test_doorbell_corners doorbell_corners;
     test_lock_corners   lock_corners;
+    test_queue_full     queue_full;
+    test_apb_reset      apb_reset;
     case (name)
       "smoke_atomic":   begin smoke_atomic   = new(env); return smoke_atomic;   end
       "smoke_take":     begin smoke_take     = new(env); return smoke_take;     end
@@ -3162,6 +3166,8 @@ package sau_tests_pkg;
       "event_burst":    begin event_burst    = new(env); return event_burst;    end
       "doorbell_corners": begin doorbell_corners = new(env); return doorbell_corners; end
       "lock_corners":   begin lock_corners   = new(env); return lock_corners;   end
+      "queue_full":     begin queue_full     = new(env); return queue_full;     end
+      "apb_reset":      begin apb_reset      = new(env); return apb_reset;      end
       default:          return null;
     endcase
   endfunction
