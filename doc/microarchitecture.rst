@@ -115,6 +115,11 @@ in the previous cycle, so every operation sees the result of every operation
 accepted before it. Writing from a register keeps the ALU off the write-data
 pins of the four macros of a lane.
 
+The execute stage and the forwarding select form a one-cycle loop, because
+same-word operations issue back to back. The adder in it is a Kogge-Stone
+network and the min and max compares reduce each 32-bit half as a tree,
+since synthesis maps the plain operators in this loop to ripple chains.
+
 3.3 sau_lock_bank
 -----------------
 
@@ -217,7 +222,8 @@ Port                Dir    Type                        Meaning
 
 ``sau_timebase`` takes ``frame_pulse_i`` and drives ``time_o`` (64 bits),
 ``reload_o`` (high in the cycle after a pulse) and ``old_frame_o`` (the
-frame number of the pulse cycle). ``sau_doorbell`` takes ``db_op_i``
+frame number of the pulse cycle). Both frame increments start from
+registers and are built as prefix trees, so the 41-bit carry never ripples. ``sau_doorbell`` takes ``db_op_i``
 (``sau_db_op_t``, registered at the end of ``a``), ``time_i``, ``reload_i``,
 ``old_frame_i`` and ``in_reset_i[N]``, and drives ``db_rsp_o``
 (``sau_result_t``, ``a + 2``) and ``irq_o`` (one per core).
@@ -263,7 +269,9 @@ oldest entry in flight, the next to offer and the newest, offers each
 source's requests to its core port in arrival order and matches the core's
 responses back to their entries in program order. One round robin over the
 table entries and the four bank message entries picks the transfer for the
-response channel, which is held until it is taken. A bank's message entry
+response channel, which is held until it is taken. The round robin searches
+groups of eight candidates side by side and then the groups, in the same
+order as a single search. A bank's message entry
 is written at the end of its grant cycle, and ``advance_hold_i`` of that
 bank is high while the entry is full. Each source keeps its last delivered
 waiting take response, so a grant sends a message exactly when that
