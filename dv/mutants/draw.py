@@ -81,6 +81,8 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True)
     parser.add_argument("--random-source", default="/dev/urandom")
+    parser.add_argument("--kind", choices=["half", "control", "data"], default="half",
+                        help="draw from both kinds of line, or from one kind only")
     args = parser.parse_args()
 
     table = pathlib.Path(__file__).with_name("mutants.tsv")
@@ -95,7 +97,7 @@ def main():
             pool.append((name, number, old, new, kind))
     control = [row for row in pool if row[4] == "control"]
     data = [row for row in pool if row[4] == "data"]
-    half = args.count // 2
+    half = {"half": args.count // 2, "control": 0, "data": args.count}[args.kind]
     picked = shuf_pick(control, args.count - half, args.random_source)
     picked += shuf_pick(data, half, args.random_source)
 
