@@ -113,11 +113,17 @@ run that covers it. A test named here is a top-level test of the testbench
        for the FIFO, so a burst is delayed, not dropped.
      - fairness unit test (bursts larger than the FIFO); ``event_burst``
    * - DR-13
-     - The doorbell unit was budgeted at 80,000 cells but needs about
-       115,000.
+     - The doorbell unit was estimated at 80,000 cells, and its 32,768
+       compare-register bits and 512 comparators come to far more.
      - minor
-     - Budget corrected; its layout runs at a reduced doorbell count.
-     - ``make synth`` measures 150,536 cells; the reduced-size layout is not run (README known issues)
+     - The 115,000-cell planning figure is replaced by the measured one.
+       ``make synth`` gives 151,466 cells in the cluster build. Nearly all
+       of them are the 512 64-bit compare registers with their load-enable
+       multiplexers and output inverters, and the 512 64-bit equality
+       compares with their reduction trees. The layout runs at the layout
+       size, with 4 doorbells per core.
+     - ``make synth`` (cell count); ``make pnr`` (layout size);
+       ``doorbell_basic``, ``doorbell_corners`` and the doorbell unit test
    * - DR-14
      - The register-file macro has a write-mask pin that the plan said was
        absent.
