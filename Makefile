@@ -19,7 +19,7 @@ COVER_CONFIG := dv/cover/exclusions.vlt
 VL_COVER     := --coverage-line --coverage-user --x-assign unique --x-initial unique $(COVER_CONFIG)
 VL_RANDOM    := +verilator+rand+reset+2
 
-.PHONY: all ci lint elab test test-unit test-unit-vl model clean FORCE
+.PHONY: all ci lint elab test test-unit test-unit-vl test-model model clean FORCE
 
 all: lint test elab
 
@@ -58,7 +58,7 @@ elab-%:
 # ============================================================================
 # Tests
 # ============================================================================
-test: test-unit test-unit-vl test-top test-top-vl test-fab test-fab-vl test-layout test-layout-vl
+test: test-unit test-unit-vl test-model test-top test-top-vl test-fab test-fab-vl test-layout test-layout-vl
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNITS)))
 test-unit-vl: $(addprefix $(BUILD)/unit-vl/,$(addsuffix .pass,$(UNITS)))
@@ -88,6 +88,13 @@ $(BUILD)/unit-vl/%.pass: FORCE
 	status=$$?; echo "unit $* (Verilator): $$(grep -E "^[0-9]+ passed, [0-9]+ failed" $(BUILD)/unit-vl/$*.log | tail -n 1)"; \
 	if [ $$status -eq 0 ] && $(call RESULT_OK,$(BUILD)/unit-vl/$*.log); then touch $@; \
 	else rm -f $(BUILD)/unit-vl/$*.dat; exit 1; fi
+
+# Reference model against its own directed cases, in the simulator of record
+test-model:
+	@mkdir -p $(BUILD)/model
+	@$(call SIM_CMD,dv/tb/model_selftest.f,tb_model_selftest,1,) > $(BUILD)/model/selftest.log 2>&1; \
+	status=$$?; echo "model self-test: $$(grep -E "^[0-9]+ passed, [0-9]+ failed" $(BUILD)/model/selftest.log | tail -n 1)"; \
+	[ $$status -eq 0 ] && $(call RESULT_OK,$(BUILD)/model/selftest.log)
 
 FORCE:
 
