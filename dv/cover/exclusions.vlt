@@ -27,7 +27,7 @@ coverage_off -file "*rtl/sau_lock_bank.sv" -lines 282-283
 
 // Unused ALU function in the memory lane
 // The eight functions fill the three-bit field, so the default is unreachable.
-coverage_off -file "*rtl/sau_mem_lane.sv" -lines 376
+coverage_off -file "*rtl/sau_mem_lane.sv" -lines 394
 
 // Class slot check in the register decode
 // With four classes every two-bit slot is in range.
