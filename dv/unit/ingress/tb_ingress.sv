@@ -85,6 +85,10 @@ module tb_ingress;
     int total_passed;
     int total_failed;
 
+    // The benches clear their done flags at time zero, and a random start
+    // can set them before that, so the summary waits for each flag to fall
+    // first.
+    wait (done[0] === 1'b0 && done[1] === 1'b0 && done[2] === 1'b0);
     wait (done[0] === 1'b1 && done[1] === 1'b1 && done[2] === 1'b1);
     total_passed = 0;
     total_failed = 0;
