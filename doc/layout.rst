@@ -74,20 +74,20 @@ equivalence with the RTL.
 ======================================  ==============  ==============
 Figure                                  Target          Measured
 ======================================  ==============  ==============
-Cells, synthesized netlist              under 40,000    35,894
+Cells, synthesized netlist              under 40,000    34,971
 Register-file macros                    2               2
-Cell area, macros included              none given      6,404 µm²
-Signal nets routed                      all             41,316 of 41,316
+Cell area, macros included              none given      6,181 µm²
+Signal nets routed                      all             40,062 of 40,062
 Router DRC violations                   0               0
-Worst setup slack, WC                   0 ps or more    +308.5 ps
-Worst setup slack, BC                   0 ps or more    +608.7 ps
+Worst setup slack, WC                   0 ps or more    +302.9 ps
+Worst setup slack, BC                   0 ps or more    +619.5 ps
 Setup TNS, WC and BC                    0 ps            0 ps
-Worst hold slack, WC                    0 ps or more    +50.9 ps
-Worst hold slack, BC                    0 ps or more    +12.9 ps
-Worst ``rst_ni`` recovery slack, WC     0 ps or more    +1,098.0 ps
-Worst ``rst_ni`` recovery slack, BC     0 ps or more    +1,360.6 ps
-Worst ``rst_ni`` removal slack, WC      0 ps or more    +68.2 ps
-Worst ``rst_ni`` removal slack, BC      0 ps or more    +71.0 ps
+Worst hold slack, WC                    0 ps or more    +60.0 ps
+Worst hold slack, BC                    0 ps or more    +16.6 ps
+Worst ``rst_ni`` recovery slack, WC     0 ps or more    +1,210.8 ps
+Worst ``rst_ni`` recovery slack, BC     0 ps or more    +1,406.6 ps
+Worst ``rst_ni`` removal slack, WC      0 ps or more    +70.7 ps
+Worst ``rst_ni`` removal slack, BC      0 ps or more    +68.8 ps
 Routed netlist against the RTL          equivalent      equivalent
 Control outputs after reset from X      known           known
 Cluster test ``smoke_atomic``, netlist  pass            pass
@@ -99,7 +99,7 @@ the end of an array at the layout size: the class map registers above the
 configured ones, and the tile select of a single-tile memory lane.
 
 On 8 shared cores ``make pnr`` took 3 to 5 minutes, most of it in layout
-(146 s in the last run), with 11 s of synthesis and 25 s of equivalence.
+(165 s in the last run), with 11 s of synthesis and 22 s of equivalence.
 
 5 Gate level
 ============
