@@ -6,8 +6,9 @@
   // ==========================================================================
   // fab_bins
   // ==========================================================================
-  // Lock requests of one source queued on one lock, and grant messages held
-  // on the channel by short stalls.
+  // Lock requests of one source queued on one lock, grant messages held on
+  // the channel by short stalls, and doorbell rings of one source queued on
+  // one core.
   class test_fab_bins extends sau_fab_test;
 
     function new(sau_fab_env env);
@@ -70,6 +71,26 @@
         release_item = lock_op(OP_RELEASE, lock);
         env.request(waiter, release_item);
         env.wait_cycles(30);
+      end
+
+      // Four doorbell rings of one source on one core, sent back to back,
+      // then a claim of the four
+      for (int round = 0; round < 2; round++) begin
+        int unsigned  source = $urandom_range(NumSources - 1);
+        int unsigned  core   = $urandom_range(15);
+        sau_fab_item  items [$];
+        sau_fab_item  claim;
+        for (int i = 0; i < 4; i++) begin
+          sau_fab_item item = new(OP_DB_RING, 1'b0, {7'd0, 4'(core), 5'(8 * round + i)});
+          env.send(source, item);
+          items.push_back(item);
+        end
+        wait_all(items);
+        foreach (items[i]) check_ok(items[i], "ring of a core out of reset");
+        claim = new(OP_DB_CLAIM, 1'b0, {7'd0, 4'(core), 5'd0});
+        env.request(source, claim);
+        check_ok(claim, "claim after four rings");
+        env.wait_cycles(20);
       end
     endtask
 
