@@ -19,6 +19,11 @@ COVER_CONFIG := dv/cover/exclusions.vlt
 VL_COVER     := --coverage-line --coverage-user --x-assign unique --x-initial unique $(COVER_CONFIG)
 VL_RANDOM    := +verilator+rand+reset+2
 
+# The C++ of the test builds is compiled at low optimization. At the default
+# level the largest generated files took 20 minutes to compile, and the runs
+# are limited by the testbench rather than by the design's model.
+VL_OPT       := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
 .PHONY: all ci lint elab test test-unit test-unit-vl test-model model clean FORCE
 
 all: lint test elab
@@ -79,7 +84,7 @@ $(BUILD)/unit/%.pass: FORCE
 $(BUILD)/unit-vl/%.pass: FORCE
 	@mkdir -p $(BUILD)/unit-vl/$*
 	@rm -f $@ $(BUILD)/unit-vl/$*.dat
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVER) \
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVER) $(VL_OPT) \
 	  -j 2 --top-module tb_$* $(wildcard dv/unit/$*/lint.vlt) -f dv/unit/$*/files.f \
 	  -Mdir $(BUILD)/unit-vl/$* -o vtb > $(BUILD)/unit-vl/$*.build.log 2>&1 \
 	  || { echo "unit $* (Verilator): build failed"; exit 1; }

@@ -82,7 +82,7 @@ $(TOP_VL_FILES): $(TOP_FILES)
 
 $(TOP_VL_BIN): $(TOP_VL_FILES) $(COVER_CONFIG) $(wildcard rtl/*.sv rtl/*.f rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh)
 	@mkdir -p $(TOP_VL_DIR)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal $(VL_COVER) --top-module tb_cluster \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal $(VL_COVER) $(VL_OPT) --top-module tb_cluster \
 	  -f $(TOP_VL_FILES) -Mdir $(TOP_VL_DIR)/tb_cluster -o vtb -j $(TOP_JOBS) \
 	  > $(TOP_VL_DIR)/build.log 2>&1 || { tail -n 20 $(TOP_VL_DIR)/build.log; exit 1; }
 

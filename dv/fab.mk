@@ -32,7 +32,7 @@ $(FAB_VL_BIN): $(FAB_FILES) $(COVER_CONFIG) $(wildcard rtl/*.sv rtl/*.f rtl/asap
                dv/tb/sau_tb_types_pkg.sv dv/tb/sau_ref_model_pkg.sv dv/tb/sau_fab_env_pkg.sv \
                dv/tb/tb_fabric.sv $(wildcard dv/tb/*.svh)
 	@mkdir -p $(FAB_VL_DIR)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVER) --top-module tb_fabric \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(VL_COVER) $(VL_OPT) --top-module tb_fabric \
 	  -f $(FAB_FILES) -Mdir $(FAB_VL_DIR)/obj -o vtb -j $(FAB_JOBS) \
 	  > $(FAB_VL_DIR)/build.log 2>&1 || { tail -n 20 $(FAB_VL_DIR)/build.log; exit 1; }
 

@@ -32,9 +32,9 @@ test-layout:
 # stays in.
 $(LAYOUT_VL_BIN): dv/tb/files.f $(wildcard rtl/*.sv rtl/*.f rtl/asap7/*.sv dv/tb/*.sv dv/tb/*.svh dv/formal/*.sv)
 	@mkdir -p $(LAYOUT_VL_DIR)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal --top-module tb_cluster $(LAYOUT_DEFINES) \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique $(VL_OPT) --top-module tb_cluster $(LAYOUT_DEFINES) \
 	  -f dv/tb/files.f -Mdir $(LAYOUT_VL_DIR)/obj -o vtb -j $(LAYOUT_JOBS) \
 	  > $(LAYOUT_VL_DIR)/build.log 2>&1 || { tail -n 20 $(LAYOUT_VL_DIR)/build.log; exit 1; }
 
 test-layout-vl: $(LAYOUT_VL_BIN)
-	$(call LAYOUT_RUN_ALL,$(LAYOUT_VL_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed +verilator+error+limit+1000000 $$args,$(LAYOUT_VL_DIR))
+	$(call LAYOUT_RUN_ALL,$(LAYOUT_VL_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed $(VL_RANDOM) +verilator+error+limit+1000000 $$args,$(LAYOUT_VL_DIR))
