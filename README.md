@@ -44,22 +44,29 @@ cycle that the specification (doc/interface.rst) fixes.
 | Time base, 512 timed doorbells, interrupt lines | built, tested at the top |
 | APB registers, supervisor commands, C register header (`include/sau_regs.h`) | built, tested at the top |
 | Fairness monitor | built, tested at the top |
-| Fabric build (`sau_fabric`) | see known issues |
+| Fabric build (`sau_fabric`): 32 sources, 64 outstanding requests, serving messages | built, tested at the top |
+| Layout size (`SauLayoutCfg`): every unit at 2 requesters and 8 locks | built, tested at the top, laid out |
 
-The specification is doc/interface.rst, the unit structure doc/microarchitecture.rst
-and the design review doc/design_review.rst.
+The specification is doc/interface.rst, the unit structure
+doc/microarchitecture.rst, the test plan doc/verification.rst, the layout
+doc/layout.rst and the design review doc/design_review.rst.
+
+This is release 1.0 of the block.
 
 ## Use
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the cluster build |
+| `make lint` | Verilator `-Wall` and slang on the cluster and fabric builds |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
-| `make test` | unit and top-level tests in the simulator of record and in Verilator |
+| `make test` | unit, model and top-level tests (cluster, fabric, layout size) in the simulator of record and in Verilator |
+| `make coverage` | line, branch and functional coverage of the Verilator runs of `make test` |
+| `make formal` | SymbiYosys proofs of the lock invariants |
 | `make mutants` | the planted test bugs of dv/mutants/mutants.tsv against their tests |
-| `make synth` | full-size synthesis and slow-corner timing (outside CI) |
+| `make synth` | full-size synthesis and slow-corner timing of both builds (outside CI) |
+| `make pnr` | layout at the layout size, equivalence and gate-level runs (outside CI) |
 | `make model` | Murphi protocol models (outside CI, needs the `rumur` package) |
-| `make ci` | lint, elab, test and mutants, as CI runs them |
+| `make ci` | lint, elab, test, coverage, formal and mutants, as CI runs them |
 
 The test command is `bash .ci/run`. The tools, their versions and which runs
 each step are listed in tools/README.rst.
@@ -71,30 +78,49 @@ each step are listed in tools/README.rst.
 | Uncontended atomic, handshake to response | 5 cycles | 5 cycles | `make test` (`smoke_atomic`) |
 | Uncontended take, handshake to response | 5 cycles | 5 cycles | `make test` (`smoke_take`) |
 | Drain acknowledgment to now-serving broadcast, no contention | 4 cycles | 4 cycles | `make test` (`handoff`, `parallel_release`) |
-| Atomics per cycle, 20 saturated requesters, 5 on one word | at least 3.6 | 5.57 and 5.64 (two seeds) | `make test` (`throughput`) |
+| Atomics per cycle, 20 saturated requesters, 5 on one word | at least 3.6 | 5.57 and 5.56 (two seeds) | `make test` (`throughput`) |
 | Doorbell interrupt after the compare cycle | 2 cycles | 2 cycles | `make test` (`doorbell_basic`, doorbell unit test) |
 | Starvation flag after the limit is exceeded | next cycle | next cycle | `make test` (`fairness_basic`, fairness unit test) |
 | Lock invariants at 4 requesters, 4 locks, 4-bit tickets | proved | proved unbounded (k-induction, k = 3) | `make formal` |
 | Planted test bugs caught | 30, at most 2 waived | 29 caught, 1 proved equivalent | `make mutants` |
-| Worst setup slack at 2.222 ns, slow corner, netlist before repair | no negative slack | −322 ps (fairness class-event counters); ingress arbitration loop −11 ps | `make synth` |
-| Worst setup slack, synthesis's estimate of the layout | no negative slack | +28 ps | `make synth` |
-| Cells, full cluster build | none given | 549,165 (88,136 µm²) | `make synth` |
+| Line coverage of rtl/ | 90 % | 99.9 % (1,549 of 1,550) | `make coverage` |
+| Branch coverage of rtl/ | 90 % | 99.9 % (689 of 690) | `make coverage` |
+| Functional cover points of the test plan | all hit or excluded with a reason | 307 of 307 bins hit, 1 excluded | `make coverage` |
+| Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +7.7 ps (−92.3 ps against the period less 100 ps of uncertainty) | `make synth` |
+| Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +115.3 ps (+15.3 ps against the period less 100 ps) | `make synth` |
+| Cells, full cluster build | none given | 541,487 (86,393 µm²) | `make synth` |
+| Cells, full fabric build | none given | 959,179 (144,193 µm²) | `make synth` |
+| Cells at the layout size | under 40,000 | 34,971, with 2 register-file macros | `make pnr` |
+| Signal nets routed, router DRC violations | all, none | 40,062 of 40,062, none | `make pnr` |
+| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +302.9 ps and +619.5 ps | `make pnr` |
+| Worst hold slack after routing, WC and BC | no negative slack | +60.0 ps and +16.6 ps | `make pnr` |
+| Routed netlist against the RTL | equivalent | equivalent, macros compared at their pins | `make pnr` |
+| Synthesized netlist from X after reset | every control output known | known; `smoke_atomic` passes on the netlist | `make pnr` |
+| CI run on 8 cores | about half an hour | 1,054 s (17.6 min), every step passing | `bash .ci/run` |
 
-The cell count of `make synth` by unit: doorbells 150,536, fairness monitor and
-top-level glue 134,811, ingress 105,228, lock banks 61,802, drain 35,383, memory
-lanes 27,866, response 22,485, waiter 6,856, registers 3,727, time base 471.
+Synthesis is run with 100 ps of setup uncertainty on the ideal clock, which
+stands in for the clock tree and keeps a margin. Slack against the bare
+period is the reported slack plus 100 ps. The cell count of `make synth` by
+unit in the cluster build: doorbells 151,466, fairness monitor 134,277,
+ingress 106,503, lock banks 61,474, memory lanes 28,514, drain 25,664,
+response 22,381, waiter 6,544, registers 3,697, time base 678, top-level
+glue 289. The fabric interface alone is 317,452 cells.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Setup slack of −322 ps before repair in the fairness monitor's class-event counters, and −11 ps on the ingress arbitration loop into the drain | two RTL attempts each; the loop went from −356 ps to −11 ps, and the rest needs a one-hot requester in the completion pop; the counters add several flags of one cycle; synthesis's layout estimate meets the clock (+28 ps), but the netlist figure counts until layout has run |
-| `make pnr`, equivalence of the routed netlist and the gate-level test from X are not built | release sign-off; the block is far above 40,000 cells and needs the reduced-size layout set-up |
-| The fabric build is not synthesized | `make synth` covers the cluster build only |
-| Doorbell unit at 150,536 cells against the 115,000 of the design review | enable multiplexers on the compare registers and inverted flop outputs; a clock-gate wrapper would remove most of the multiplexers |
-| Line and branch coverage (90 %) is not measured | the Verilator coverage build and its exclusions are not written yet |
+| Two path groups of the cluster build keep less than the 100 ps margin: the drain's covered and done flags from the lock banks' release and force-advance decisions (+7.7 ps at the bare period), and the memory lane's one-cycle forwarding loop (+77.1 ps) | two RTL attempts each (drain: one-hot completion pop with registered offers, then flags formed without the late push; lane: prefix adder, then tree compares); the figures move by up to 100 ps between synthesis runs of unchanged units, and synthesis's layout estimate meets the clock |
+| The fabric build is not laid out | the layout size is a cluster configuration; the fabric interface alone is 317,452 cells and needs its own reduced configuration |
+| The layout size has 2 requesters and 8 locks, fewer than the 4 and 16 first planned | at 4 requesters and 16 locks the block synthesizes to 55,931 cells, above the 40,000 at which a block is laid out reduced |
+| The routed-netlist equivalence lets an unknown value of the RTL take any value | the RTL reads past the end of two arrays at the layout size (the class map registers above the configured ones, the tile select of a single-tile lane); with the strict setting the check did not end within 23 minutes |
+| Gate-level runs have no timing, and `make pnr` runs one cluster test on the netlist | the lock-invariant checker binds into the lock banks, which the flat netlist no longer has |
+| The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of rtl/ that `make coverage` reports as missed |
+| Coverage exclusions name line numbers, and one of them (the ingress's `event_of` returns) stands for a miscount of the coverage build | the lock bank's release and cancel arms, which every such event reaches, are covered |
+| `pready_o` is high outside the access phase while no command write is pending | APB4 and the specification allow it, so no assertion restricts `pready_o` to the access phase |
+| The now-serving message check of the fabric top misses a duplicate message after a grant whose take response was already upgraded | that grant sends no message, so the check has no message to pair it with |
+| No top-level test reads `CLASS_EVENTS` or `REFLAGGED` exactly two and three cycles after a flag | the fairness unit test and the model self-test check those cycles |
 | A force-advance executed after `serving` has moved 256 steps since its inspect can revoke a later hold | the expected serving value wraps; the specification bounds the supervisor's window (design review P-3) |
 | The unit testbenches of the ingress, drain, response, doorbell, fairness and fabric interface units carry references written by the unit's own designer | only the top-level model and tests are independent of the RTL |
-| The lock-invariant checker (the formal properties as concurrent assertions) runs in the top-level tests of the simulator of record only | bound into four full-size lock banks it makes Verilator's C++ build run for more than half an hour, so the Verilator build leaves it out |
-| The fabric reference model repeats the cluster model's core for 32 requesters | one class parameterized by the requester count should serve both builds |
+| The lock-invariant checker runs in the top-level tests of the simulator of record and of the layout size only | bound into four full-size lock banks it made Verilator's C++ build run for more than half an hour at the default optimization level; a build at the lower level that the test builds now use was stopped unfinished after four minutes |
 | The Murphi models were run alongside the lock-bank RTL, not before it | both were written at the same time; the models' findings were settled in the specification and the RTL follows it |
