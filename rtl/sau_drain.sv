@@ -223,9 +223,7 @@ module sau_drain
       for (int unsigned b = 0; b < NumBanks; b++) begin
         drop_bank[b] = rel_drop_i[b].valid && (rel_drop_i[b].req_id == ReqIdW'(r));
         for (int unsigned i = 0; i < Depth; i++) begin
-          if (rel_drop_i[b].valid
-              && (rel_drop_i[b].req_id == ReqIdW'(r))
-              && (entry_q[i].lock == rel_drop_i[b].lock)) begin
+          if (drop_bank[b] && (entry_q[i].lock == rel_drop_i[b].lock)) begin
             drop_hit[i] = valid_now[i];
           end
         end
