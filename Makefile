@@ -120,6 +120,7 @@ include dv/mutants/mutants.mk
 # ============================================================================
 -include dv/formal/formal.mk
 -include dv/fab.mk
+-include dv/dispatch/dispatch.mk
 -include dv/layout.mk
 
 # ============================================================================
