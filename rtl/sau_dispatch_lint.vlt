@@ -1,0 +1,9 @@
+// ============================================================================
+// sau_dispatch_lint.vlt
+// Lint waivers for the job dispatcher build
+// ============================================================================
+`verilator_config
+
+// The dispatcher build uses the full configuration, so the formal one is
+// unused.
+lint_off -rule UNUSEDPARAM -file "*/sau_dispatch_pkg.sv" -match "*Parameter is not used: 'DispatchFormalCfg'"
