@@ -339,8 +339,8 @@ Order  Check                                                               Statu
 1      ``op`` is a known opcode                                            ``ST_BAD_OP``
 2      ``acc < num_acc``                                                   ``ST_RANGE``
 3      ``ACC_ENABLE[acc]`` is set at the start of ``t + 1``                ``ST_DISABLED``
-4      symbol form only: ``h < HSF_COUNT``, ``s < SYM_COUNT`` and the      ``ST_RANGE``
-       converted cycle is below 2^23
+4      symbol form only: ``h < HSF_COUNT``, ``s < SYM_COUNT``,             ``ST_RANGE``
+       ``s < sym_entries`` and the converted cycle is below 2^23
 5      ``min_lead ≤ L < 2^30`` (section 4.2)                               ``ST_LATE``
 6      the accelerator has a free job slot at the start of ``t + 3``       ``ST_FULL``
 =====  ==================================================================  =================
