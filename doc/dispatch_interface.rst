@@ -276,9 +276,10 @@ In the cycle ``f`` in which a fault is detected:
 * No offer is loaded and no job is dropped, in any accelerator.
 * Every job in a queue at the end of ``f`` that does not hold its
   accelerator's offer at the start of ``f`` is removed at the end of ``f``.
-  This includes a job inserted at the end of ``f``. A removed job that is not
-  killed ends with ``ST_TIME_FAULT`` (end cycle ``f``). A killed job is
-  removed with no message.
+  This includes a job inserted at the end of ``f``. A removed job that is
+  killed at the end of ``f``, by a mark of ``f`` included, is removed with no
+  message. Every other removed job ends with ``ST_TIME_FAULT`` (end cycle
+  ``f``).
 * A cancel executing in ``f`` is answered ``ST_NOT_QUEUED``.
 * A start handshake in ``f`` still starts its job.
 
@@ -372,7 +373,8 @@ kill). A slot freed at the end of cycle ``c`` can be allocated in ``c + 1``.
 Each accelerator has one queue of up to ``jobs_per_acc`` jobs. An accepted
 submit is inserted at the end of ``t + 4``. It is placed behind every job of
 the queue that is due by ``T(t + 2)`` or was due before, behind every job
-whose key is at or before its own, and ahead of every other job. Jobs of
+whose key is at or before its own, behind the job that loads its
+accelerator's offer in ``t + 4``, and ahead of every other job. Jobs of
 equal keys therefore keep the order of acceptance, and a far key never
 overtakes a due job. A second submit to the same queue in the next cycle is
 placed against the first.
