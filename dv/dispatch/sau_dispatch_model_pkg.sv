@@ -662,9 +662,9 @@ package sau_dispatch_model_pkg;
               keep.push_back(g);
               continue;
             end
-            // Ambiguous (4.3): "killed" is read at the start of f, so a job
-            // marked killed at the end of f still ends with ST_TIME_FAULT.
-            if (jobs[g].killed) free_slot(g);
+            // Kill marks of f count, and every job removed here gets one when
+            // its source is in reset in f.
+            if (jobs[g].killed || source_in_reset(jobs[g].source)) free_slot(g);
             else end_job(g, ST_TIME_FAULT, '0);
           end
           order[a] = keep;
@@ -836,8 +836,6 @@ package sau_dispatch_model_pkg;
 
       if (r.req.form == FORM_SYMBOL) begin
         symbol = r.req.start;
-        // Ambiguous (1.2, 5.3): a symbol at or above sym_entries has no table
-        // entry in a smaller build, so it is refused as out of range.
         if (symbol.hsf >= hsf_count || symbol.sym >= sym_count || symbol.sym >= sym_entries) begin
           r.status = ST_RANGE;
           return;
@@ -930,8 +928,8 @@ package sau_dispatch_model_pkg;
             ))
           position = i + 1;
       end
-      // Ambiguous (5.5, 6.2): a new key can sort ahead of a head due in t + 3
-      // that loads its offer in t + 4; it goes behind, as the offer stays head.
+      // Behind the job that loads the offer in t + 4, which can be due only
+      // since t + 3
       if (position == 0 && offer[a] >= 0) position = 1;
       order[a].insert(position, g);
       jobs[g].state = JOB_QUEUED;

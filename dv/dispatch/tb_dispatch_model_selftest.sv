@@ -744,6 +744,8 @@ module tb_dispatch_model_selftest;
     void'(issue(submit_req(1, 3, 0, {8'd5, 23'd101_000})));
     // Drop-late job due in b - 1: with GRACE2 = 0 it would drop in b + 1 = f
     void'(issue(submit_req(1, 4, 2, key_at(b - 1), 1'b1)));
+    // Far job of source 5, whose reset falls in f alone
+    void'(issue(submit_req(5, 5, 1, key + 100_000)));
 
     // T(b) = {6, 0} is behind T(b - 1) = {261, ...} but its low 31 bits lie past
     // the third job's key {5, 101000}
@@ -751,6 +753,9 @@ module tb_dispatch_model_selftest;
     frame_now = 6;
     cycle_now = 0;
     f = b + 1;
+    in.src_rst_n[5] = 1'b0;
+    tick();
+    in.src_rst_n[5] = 1'b1;
     run_to(f);
     // The key of the far job is at or before T(b)[30:0], so it is due in b
     check(model.due_cycle(future) == b, "far job due in b");
@@ -771,6 +776,9 @@ module tb_dispatch_model_selftest;
     // Drop condition and fault in f: the fault ends it, message after the others
     check(c == f + 5 && rsp_at(c).status == ST_TIME_FAULT && rsp_at(c).handle == dropping,
           "fault wins over the drop");
+    // Removed in f and marked killed at the end of f: no message
+    check(find_rsp(RSP_END, 5, 5) == -1 && model.live_slots(1) == 0 && model.queue_level(1) == 0,
+          "job killed in the fault cycle removed silently");
     check(model.queue_level(0) == 1, "only the offered job queued");
     // Event of f sets IRQ_STATUS at the end of f + 1; irq_o from f + 2
     check(!trace[f+1].irq && trace[f+2].irq, "irq_o from f + 2");
