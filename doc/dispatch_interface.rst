@@ -200,7 +200,7 @@ Status                 Value  Meaning
 =====================  =====  ==================================================================
 ``ST_OK``              0      request done; job ended by a done with code zero
 ``ST_BAD_OP``          1      unknown opcode
-``ST_RANGE``           2      accelerator, half-subframe, symbol or converted cycle out of range
+``ST_RANGE``           2      accelerator, half-subframe or symbol out of range
 ``ST_DISABLED``        3      accelerator disabled in ``ACC_ENABLE``
 ``ST_LATE``            4      start time less than the minimum lead ahead, or outside the window
 ``ST_FULL``            5      no free job slot on the accelerator
@@ -340,13 +340,16 @@ Order  Check                                                               Statu
 1      ``op`` is a known opcode                                            ``ST_BAD_OP``
 2      ``acc < num_acc``                                                   ``ST_RANGE``
 3      ``ACC_ENABLE[acc]`` is set at the start of ``t + 1``                ``ST_DISABLED``
-4      symbol form only: ``h < HSF_COUNT``, ``s < SYM_COUNT``,             ``ST_RANGE``
-       ``s < sym_entries`` and the converted cycle is below 2^23
+4      symbol form only: ``h < HSF_COUNT``, ``s < SYM_COUNT`` and          ``ST_RANGE``
+       ``s < sym_entries``
 5      ``min_lead ≤ L < 2^30`` (section 4.2)                               ``ST_LATE``
 6      the accelerator has a free job slot at the start of ``t + 3``       ``ST_FULL``
 =====  ==================================================================  =================
 
 ``HSF_COUNT`` and ``SYM_COUNT`` are read at the start of ``t + 1``. The
+converted cycle is at most 30 · (2^18 − 1) + (2^18 − 1) + (2^16 − 1) =
+8,191,968 for any register values, so it always fits the 23-bit cycle
+count. The
 accelerator's enable bit only gates new submits; queued jobs of a disabled
 accelerator still start.
 
@@ -480,7 +483,8 @@ silently when it leaves its queue.
 The head of a queue leaves it as a kill in any cycle in which it is killed
 at the start of the cycle. Besides that, each queue removes in every cycle
 the frontmost killed job behind its head, except in a cycle in which a
-cancel naming that accelerator executes, whatever the cancel's outcome.
+cancel that passed its handle check executes on that accelerator, whatever
+its outcome.
 Killed jobs count in the queue level until they leave. Jobs of the source
 that hold an offer or are running go on to their end.
 
@@ -692,8 +696,10 @@ and 32-bit data. Every access completes with no wait state: ``pready_o`` is
 high in every cycle from ``R`` on, a read returns the register as it stands
 at the start of the access cycle, and a write takes effect at the end of
 that cycle. An unmapped address and a write to a read-only register answer
-with ``pslverr_o`` high and change nothing. Byte strobes other than all ones
-are treated as all ones. Bits beyond a field are written as ignored and
+with ``pslverr_o`` high and change nothing, and an unmapped read returns
+zero. An address that is not a multiple of 4 is unmapped. Byte strobes other
+than all ones are treated as all ones. When a write to a W1C register clears
+a bit in the same cycle in which the monitor sets it, the bit stays set. Bits beyond a field are written as ignored and
 read as zero.
 
 10.2 Register map
