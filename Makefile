@@ -121,6 +121,7 @@ include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 -include dv/fab.mk
 -include dv/dispatch/dispatch.mk
+-include dv/dispatch/model.mk
 -include dv/layout.mk
 
 # ============================================================================
