@@ -138,8 +138,6 @@ module sau_dispatch_regs
     REG_SYM_START
   } reg_e;
 
-  // The low address bits are ignored, so every access is a word access
-  logic [   ApbAddrW-1:0] word_addr;
   reg_e                   reg_sel;
   logic [     IndexW-1:0] index;
   logic [CounterSelW-1:0] counter_sel;
@@ -148,14 +146,13 @@ module sau_dispatch_regs
   logic                   counter_in_range;
   logic                   read_only;
 
-  assign word_addr = {paddr_i[ApbAddrW-1:WordShift], WordShift'(0)};
-  assign acc_in_range = 32'(word_addr[WordShift+:AccW]) < NumAcc;
-  assign sym_in_range = 32'(word_addr[WordShift+:SymW]) < NumSym;
-  assign counter_in_range = 32'(word_addr[WordShift+:CounterSelW]) < NumCounters &&
-                            32'(word_addr[CounterLsb+:AccW]) < NumAcc;
+  assign acc_in_range = 32'(paddr_i[WordShift+:AccW]) < NumAcc;
+  assign sym_in_range = 32'(paddr_i[WordShift+:SymW]) < NumSym;
+  assign counter_in_range = 32'(paddr_i[WordShift+:CounterSelW]) < NumCounters &&
+                            32'(paddr_i[CounterLsb+:AccW]) < NumAcc;
 
   always_comb begin
-    case (word_addr)
+    case (paddr_i)
       AddrId:          reg_sel = REG_ID;
       AddrConfig:      reg_sel = REG_CONFIG;
       AddrAccEnable:   reg_sel = REG_ACC_ENABLE;
@@ -173,35 +170,40 @@ module sau_dispatch_regs
     endcase
 
     if (acc_in_range) begin
-      if (word_addr[ApbAddrW-1:AccGroupLsb] == AddrGrace[ApbAddrW-1:AccGroupLsb]) begin
+      if (paddr_i[ApbAddrW-1:AccGroupLsb] == AddrGrace[ApbAddrW-1:AccGroupLsb]) begin
         reg_sel = REG_GRACE;
       end
-      if (word_addr[ApbAddrW-1:AccGroupLsb] == AddrLateLimit[ApbAddrW-1:AccGroupLsb]) begin
+      if (paddr_i[ApbAddrW-1:AccGroupLsb] == AddrLateLimit[ApbAddrW-1:AccGroupLsb]) begin
         reg_sel = REG_LATE_LIMIT;
       end
-      if (word_addr[ApbAddrW-1:AccGroupLsb] == AddrQueueLevel[ApbAddrW-1:AccGroupLsb]) begin
+      if (paddr_i[ApbAddrW-1:AccGroupLsb] == AddrQueueLevel[ApbAddrW-1:AccGroupLsb]) begin
         reg_sel = REG_QUEUE_LEVEL;
       end
     end
 
     if (counter_in_range &&
-        word_addr[ApbAddrW-1:CounterBlockLsb] == AddrCounters[ApbAddrW-1:CounterBlockLsb]) begin
+        paddr_i[ApbAddrW-1:CounterBlockLsb] == AddrCounters[ApbAddrW-1:CounterBlockLsb]) begin
       reg_sel = REG_COUNTER;
     end
 
     if (sym_in_range &&
-        word_addr[ApbAddrW-1:SymGroupLsb] == AddrSymStart[ApbAddrW-1:SymGroupLsb]) begin
+        paddr_i[ApbAddrW-1:SymGroupLsb] == AddrSymStart[ApbAddrW-1:SymGroupLsb]) begin
       reg_sel = REG_SYM_START;
+    end
+
+    // Unaligned addresses are unmapped
+    if (paddr_i[WordShift-1:0] != '0) begin
+      reg_sel = REG_NONE;
     end
   end
 
   // Index of the accelerator or symbol that an array word belongs to
   always_comb begin
-    counter_sel = word_addr[WordShift+:CounterSelW];
+    counter_sel = paddr_i[WordShift+:CounterSelW];
     case (reg_sel)
-      REG_COUNTER:   index = IndexW'(word_addr[CounterLsb+:AccW]);
-      REG_SYM_START: index = word_addr[WordShift+:SymW];
-      default:       index = IndexW'(word_addr[WordShift+:AccW]);
+      REG_COUNTER:   index = IndexW'(paddr_i[CounterLsb+:AccW]);
+      REG_SYM_START: index = paddr_i[WordShift+:SymW];
+      default:       index = IndexW'(paddr_i[WordShift+:AccW]);
     endcase
   end
 
@@ -224,7 +226,7 @@ module sau_dispatch_regs
   // Byte strobes are treated as all ones and the protection type is ignored
   logic unused_apb;
 
-  assign unused_apb = ^{pstrb_i, pprot_i, paddr_i[WordShift-1:0]};
+  assign unused_apb = ^{pstrb_i, pprot_i};
 
   logic setup;
   logic access;
