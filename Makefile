@@ -40,14 +40,15 @@ ci:
 # ============================================================================
 # Lint
 # ============================================================================
-BUILDS       := cluster fabric
+BUILDS       := cluster fabric dispatch
 
 lint: $(addprefix lint-,$(BUILDS))
 
+# A build with waivers of its own keeps them in rtl/sau_<build>_lint.vlt
 lint-%:
 	@mkdir -p $(BUILD)
 	$(VERILATOR) --lint-only -Wall -Wno-fatal --top-module sau_$* \
-	  rtl/sau_lint.vlt -f rtl/sau_$*.f $(SIM_FILES) > $(BUILD)/lint_$*.log 2>&1; \
+	  rtl/sau_lint.vlt $(wildcard rtl/sau_$*_lint.vlt) -f rtl/sau_$*.f $(SIM_FILES) > $(BUILD)/lint_$*.log 2>&1; \
 	  status=$$?; cat $(BUILD)/lint_$*.log; [ $$status -eq 0 ]
 	@! grep -q '^%\(Warning\|Error\)' $(BUILD)/lint_$*.log
 	$(SLANG) --top sau_$* -f rtl/sau_$*.f $(SIM_FILES)
