@@ -11,13 +11,11 @@ class sau_dsp_scoreboard;
   int unsigned       max_errors       = 1;
   bit                stop_requested;
   bit                reported;
-  bit                model_on         = 1;
   string             first_failure;
 
   function new();
     model = new(TbCfg);
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
-    model_on = !$test$plusargs("NO_MODEL");
   endfunction
 
   // ==========================================================================
@@ -66,7 +64,6 @@ class sau_dsp_scoreboard;
       return;
     end
 
-    if (!model_on) return;
     compared_cycles++;
     model.step(in, expected);
     where = $sformatf("cycle %0d (R + %0d)", cycle, cycle - r_cycle);
@@ -150,7 +147,6 @@ class sau_dsp_scoreboard;
   function void report();
     if (reported) return;
     reported = 1;
-    if (!model_on) $display("model comparison off");
     $display("model: %0d cycles compared", compared_cycles);
     if (failed > 0) $display("first failure: %s", first_failure);
     $display("%0d passed, %0d failed", passed, failed);
