@@ -322,7 +322,9 @@ class test_dsp_late_all extends sau_dsp_test;
   endfunction
 
   // Four jobs of one key, released together three cycles after their offer
-  task round(output sau_dsp_item items[$], output longint x);
+  // An optional register write meets the events: its access phase is x + 1,
+  // the cycle in which the monitor logs them
+  task round(output sau_dsp_item items[$], output longint x, input sau_dsp_apb_item meet = null);
     longint            p;
     longint            d;
     logic   [KeyW-1:0] key;
@@ -341,7 +343,15 @@ class test_dsp_late_all extends sau_dsp_test;
     env.wait_until(d + 3);
     foreach (env.accs[a]) set_ready(a, READY_HIGH);
     x = d + 5;
+    if (meet != null) begin
+      meet.not_before = x;
+      env.apb.requests.push_back(meet);
+    end
     foreach (items[i]) wait_end(items[i].job);
+    if (meet != null) begin
+      check(meet.done && meet.access_cycle == x + 1, $sformatf(
+            "late starts: register write in %0d, planned for %0d", meet.access_cycle, x + 1));
+    end
     foreach (items[i]) begin
       if (items[i].job == null) continue;
       check(items[i].job.start_cycle == x, $sformatf(
@@ -356,11 +366,14 @@ class test_dsp_late_all extends sau_dsp_test;
   endtask
 
   task body();
-    sau_dsp_item        items[$];
-    longint             x;
-    logic        [31:0] info;
+    sau_dsp_item            items[$];
+    sau_dsp_apb_item        meet;
+    longint                 x;
+    logic            [31:0] info;
 
-    round(items, x);
+    // IRQ_STATUS bit 0 cleared in the cycle that sets it stays set
+    meet = new(1, RegIrqStatus, 32'h1);
+    round(items, x, meet);
     env.wait_until(x + 4);
     check(env.irq_log[x+1] == 0 && env.irq_log[x+2] == 1,
           "late starts: irq_o does not rise with LOST two cycles after the starts");
@@ -402,6 +415,15 @@ class test_dsp_late_all extends sau_dsp_test;
     read_expect(RegLost, 0, "late starts LOST at the late limit");
     for (int a = 0; a < NumAcc; a++)
       read_expect(RegLate + 12'(CounterStride * a), 1, "late starts LATE at the limit");
+
+    // A write to LOST in the cycle that loses events leaves their number
+    for (int a = 0; a < NumAcc; a++) write(RegLateLimit + 12'(4 * a), 0);
+    for (int i = 0; i < 2; i++) read(RegEventData, info);
+    items.delete();
+    meet = new(1, RegLost, 32'h0);
+    round(items, x, meet);
+    env.wait_until(x + 4);
+    read_expect(RegLost, 3, "late starts: LOST written in the cycle of the loss");
     drain();
   endtask
 
