@@ -1,6 +1,6 @@
 // ============================================================================
 // sau_dispatch_tests_hazards.svh
-// Job dispatcher tests of hazards, time faults, drops and events
+// Dispatcher tests of hazards, time faults, drops and events
 // ============================================================================
 
 // ============================================================================

@@ -1,6 +1,6 @@
 // ============================================================================
 // sau_dispatch_tests_reset.svh
-// Job dispatcher tests of block, source and accelerator resets
+// Dispatcher reset tests, random tests and test selection
 // ============================================================================
 
 // ============================================================================
