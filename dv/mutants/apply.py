@@ -11,8 +11,9 @@ import sys
 def main():
     mutant_id, dest = sys.argv[1], pathlib.Path(sys.argv[2])
     root = pathlib.Path(__file__).resolve().parents[2]
-    table = root / "dv" / "mutants" / "mutants.tsv"
-    rows = [r.split("\t") for r in table.read_text().splitlines()
+    rows = [r.split("\t")
+            for table in sorted((root / "dv" / "mutants").glob("*.tsv"))
+            for r in table.read_text().splitlines()
             if r and not r.startswith("#")]
     row = next((r for r in rows if r[0] == mutant_id), None)
     if row is None:

@@ -83,9 +83,12 @@ def main():
     parser.add_argument("--random-source", default="/dev/urandom")
     parser.add_argument("--kind", choices=["half", "control", "data"], default="half",
                         help="draw from both kinds of line, or from one kind only")
+    parser.add_argument("--table", default="mutants.tsv",
+                        help="table in this folder, one per block")
+    parser.add_argument("--prefix", default="M", help="letter of the table's ids")
     args = parser.parse_args()
 
-    table = pathlib.Path(__file__).with_name("mutants.tsv")
+    table = pathlib.Path(__file__).with_name(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
     # Rows whose line is gone leave the table, so number after the highest
     next_id = max([int(r.split("\t")[0][1:]) for r in existing
@@ -103,9 +106,11 @@ def main():
 
     with table.open("a") as out:
         if not existing:
+            out.write("# Deliberate test bugs. Each row is applied to a copy of the tree by "
+                      "apply.py, never to the design.\n")
             out.write("# id\tunit\tfile\tline\tkind\ttest\told\tnew\n")
         for name, number, old, new, kind in picked:
-            out.write(f"M{next_id:02d}\t{args.unit}\t{name}\t{number}\t{kind}\t"
+            out.write(f"{args.prefix}{next_id:02d}\t{args.unit}\t{name}\t{number}\t{kind}\t"
                       f"{args.test}\t{old}\t{new}\n")
             next_id += 1
 
