@@ -512,6 +512,8 @@ class test_dsp_forward_step extends sau_dsp_test;
     sau_dsp_item             later;
     sau_dsp_item             queued;
     sau_dsp_item             running;
+    sau_dsp_item             held;
+    sau_dsp_item             behind;
     sau_dsp_item             item;
     logic        [TimeW-1:0] base;
     longint                  b;
@@ -538,19 +540,34 @@ class test_dsp_forward_step extends sau_dsp_test;
           "forward step: key beyond the step offered");
     read_expect(RegFaultStatus, 0, "forward step FAULT_STATUS after a legal step");
 
-    // A step of exactly 128 frames is a fault; running jobs go on
+    // A step of exactly 128 frames is a fault; running jobs go on, and a
+    // held offer taken in the fault cycle starts with no offer behind it
     env.accs[3].run_length = 300;
+    set_ready(0, READY_LOW);
+    wait_frame_room(200);
     running = submit(4, 3, key_ahead(env.cycle + 4, 30));
     queued = submit(5, 2, key_later(env.cycle + 5, 2000), 1);
+    held = submit(7, 0, key_ahead(env.cycle + 6, 30));
+    behind = submit(8, 0, key_ahead(env.cycle + 7, 31));
     send(running);
     send(queued);
-    wait_items('{running, queued});
-    env.wait_until(due_cycle(running.job.key, running.take_cycle + 2) + 4);
+    send(held);
+    send(behind);
+    wait_items('{running, queued, held, behind});
+    env.wait_until(due_cycle(behind.job.key, behind.take_cycle + 2) + 4);
     check(running.job.start_cycle != NoCycle, "forward step: running job not started");
+    check(held.job.offer_cycle != NoCycle, "forward step: held job not offered");
     b = env.cycle + 4;
     f = b + 1;
     sh.tm.step_at(b, time_at(b - 1) + WindowSpan);
+    env.wait_until(f - 2);
+    set_ready(0, READY_HIGH);
     env.wait_until(f + 30);
+    check(held.job.start_cycle == f, $sformatf(
+          "forward step: held job started in %0d, fault in %0d", held.job.start_cycle, f));
+    expect_end(behind.job, ST_TIME_FAULT, "forward step job behind a start in the fault cycle");
+    check(behind.job.offer_cycle == NoCycle, "forward step: offer loaded in the fault cycle");
+    read_expect(RegLost, 1, "forward step: late start in the fault cycle lost behind the fault");
     expect_end(later.job, ST_TIME_FAULT, "forward step queued job at the fault");
     expect_end(queued.job, ST_TIME_FAULT, "forward step drop-late job at the fault");
     read_expect(RegFaultStatus, 32'h5, "forward step FAULT_STATUS");
@@ -559,6 +576,8 @@ class test_dsp_forward_step extends sau_dsp_test;
     write(RegFaultStatus, 32'h7);
     wait_end(running.job);
     expect_end(running.job, ST_OK, "forward step running job across the fault");
+    wait_end(held.job);
+    expect_end(held.job, ST_OK, "forward step job started in the fault cycle");
 
     // One count less than 2^30 is legal
     b = env.cycle + 4;
