@@ -90,6 +90,7 @@ Port                   Dir    Type                  Description
 ``drain_req_o``        out    ``[20]``              Drain request to the L2
 ``drain_ack_i``        in     ``[20]``              Drain acknowledgment from the L2
 ``frame_pulse_i``      in     1                     Frame pulse, already synchronized
+``time_o``             out    64                    Time base of the current cycle (section 7.1)
 ``db_irq_o``           out    ``[16]``              Doorbell interrupt per DSP core
 ``sup_irq_o``          out    1                     Supervisor interrupt
 ``starve_o``           out    1                     Starvation flag (section 11)
@@ -113,8 +114,8 @@ every port.
 
 The fabric build replaces the request and response ports and the broadcast
 bus with the channels below. The other ports are those of the cluster build,
-with ``req_rst_ni``, ``drain_req_o`` and ``drain_ack_i`` sized for 32
-sources.
+``time_o`` included, with ``req_rst_ni``, ``drain_req_o`` and ``drain_ack_i``
+sized for 32 sources.
 
 =====================  =====  ======================  =========================================
 Port                   Dir    Type                    Description
@@ -497,7 +498,8 @@ The time base is a 64-bit count made of a 41-bit frame number (bits 63 to
 reset and increments every cycle. When ``frame_pulse_i`` is high in cycle
 ``p``, the time base in cycle ``p + 1`` is the frame number of cycle ``p``
 plus one, with cycle count zero. The time base never moves back.
-``OP_TIME_READ`` returns the time base of its execute cycle ``a + 1``.
+``OP_TIME_READ`` returns the time base of its execute cycle ``a + 1``, and
+``time_o`` carries the time base of every cycle.
 
 7.2 Doorbell operations
 -----------------------

@@ -31,6 +31,7 @@ module sau_core
 
   // Time base and interrupts
   input  logic                                frame_pulse_i,
+  output logic       [           TimeW-1:0]   time_o,
   output logic       [   Cfg.num_cores-1:0]   db_irq_o,
   output logic                                sup_irq_o,
   output logic                                starve_o,
@@ -285,6 +286,8 @@ module sau_core
     .reload_o     (reload),
     .old_frame_o  (old_frame)
   );
+
+  assign time_o = time_base;
 
   sau_doorbell #(
     .Cfg(Cfg)

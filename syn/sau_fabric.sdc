@@ -50,6 +50,7 @@ set data_outputs [get_ports {
   fab_rsp_valid_o
   fab_rsp_o
   drain_req_o
+  time_o
   db_irq_o
   sup_irq_o
   starve_o

@@ -25,6 +25,7 @@ interface sau_cluster_if (
   logic [NumReq-1:0]         drain_req;
   logic [NumReq-1:0]         drain_ack;
   logic                      frame_pulse;
+  logic [TimeW-1:0]          time_base;
 
   // Interrupts
   logic [NumCores-1:0]       db_irq;

@@ -112,6 +112,7 @@ class sau_env;
     out.rsp        = vif.rsp;
     out.bcast      = vif.bcast;
     out.drain_req  = vif.drain_req;
+    out.time_base  = vif.time_base;
     out.db_irq     = vif.db_irq;
     out.sup_irq    = vif.sup_irq;
     out.starve     = vif.starve;

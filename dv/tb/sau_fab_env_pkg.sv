@@ -191,6 +191,7 @@ package sau_fab_env_pkg;
     GRP_READY,
     GRP_CHANNEL,
     GRP_DRAIN,
+    GRP_TIME,
     GRP_DB_IRQ,
     GRP_SUP_IRQ,
     GRP_STARVE,
@@ -219,6 +220,7 @@ package sau_fab_env_pkg;
       group_name[GRP_READY]   = "READY";
       group_name[GRP_CHANNEL] = "CHANNEL";
       group_name[GRP_DRAIN]   = "DRAIN";
+      group_name[GRP_TIME]    = "TIME";
       group_name[GRP_DB_IRQ]  = "DB_IRQ";
       group_name[GRP_SUP_IRQ] = "SUP_IRQ";
       group_name[GRP_STARVE]  = "STARVE";
@@ -266,6 +268,11 @@ package sau_fab_env_pkg;
         for (int r = 0; r < NumSources; r++) begin
           compare_bit(cycle, $sformatf("drain_req_o[%0d]", r), expected.drain_req[r], out.drain_req[r]);
         end
+      end
+      if (enabled[GRP_TIME]) begin
+        if (out.time_base === expected.time_base) pass();
+        else fail($sformatf("cycle %0d port time_o: expected 0x%016h seen 0x%016h",
+                            cycle, expected.time_base, out.time_base));
       end
       if (enabled[GRP_DB_IRQ]) begin
         for (int k = 0; k < NumCores; k++) begin

@@ -535,6 +535,7 @@ package sau_ref_model_pkg;
         end
       end
       for (int b = 0; b < LockBanks; b++) out.bcast[b] = bcast_reg[b];
+      out.time_base = time_base;
       common_outputs(from_ports(in), out.db_irq, out.sup_irq, out.starve, out.prdata,
                      out.pready, out.pslverr);
       return out;
@@ -555,6 +556,7 @@ package sau_ref_model_pkg;
         out.rsp       = pending[first].rsp;
       end
       for (int r = 0; r < ReqCount; r++) out.drain_req[r] = drain_req[r];
+      out.time_base = time_base;
       common_outputs(from_channel(in, '0), out.db_irq, out.sup_irq, out.starve, out.prdata,
                      out.pready, out.pslverr);
       return out;

@@ -9,6 +9,7 @@ typedef enum int {
   GRP_DATA,
   GRP_BCAST,
   GRP_DRAIN,
+  GRP_TIME,
   GRP_DB_IRQ,
   GRP_SUP_IRQ,
   GRP_STARVE,
@@ -35,6 +36,7 @@ class sau_scoreboard;
     group_name[GRP_DATA]    = "DATA";
     group_name[GRP_BCAST]   = "BCAST";
     group_name[GRP_DRAIN]   = "DRAIN";
+    group_name[GRP_TIME]    = "TIME";
     group_name[GRP_DB_IRQ]  = "DB_IRQ";
     group_name[GRP_SUP_IRQ] = "SUP_IRQ";
     group_name[GRP_STARVE]  = "STARVE";
@@ -122,6 +124,9 @@ class sau_scoreboard;
       end
     end
 
+    // Time base
+    if (enabled[GRP_TIME]) compare_time(cycle, expected.time_base, out.time_base);
+
     // Interrupts and starvation
     if (enabled[GRP_DB_IRQ]) begin
       for (int k = 0; k < NumCores; k++) begin
@@ -150,6 +155,11 @@ class sau_scoreboard;
   function void compare_bit(longint cycle, string port, logic expected, logic seen);
     if (seen === expected) pass();
     else fail($sformatf("cycle %0d port %s: expected %b seen %b", cycle, port, expected, seen));
+  endfunction
+
+  function void compare_time(longint cycle, logic [TimeW-1:0] expected, logic [TimeW-1:0] seen);
+    if (seen === expected) pass();
+    else fail($sformatf("cycle %0d port time_o: expected 0x%016h seen 0x%016h", cycle, expected, seen));
   endfunction
 
   // ==========================================================================

@@ -38,6 +38,7 @@ module tb_cluster;
     .drain_req_o   (bus.drain_req),
     .drain_ack_i   (bus.drain_ack),
     .frame_pulse_i (bus.frame_pulse),
+    .time_o        (bus.time_base),
     .db_irq_o      (bus.db_irq),
     .sup_irq_o     (bus.sup_irq),
     .starve_o      (bus.starve),

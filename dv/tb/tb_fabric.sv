@@ -26,6 +26,7 @@ module tb_fabric;
   logic [NumSources-1:0] drain_req;
   logic [NumSources-1:0] drain_ack = '0;
   logic                  frame_pulse = 1'b0;
+  logic [TimeW-1:0]      time_base;
   logic [NumCores-1:0]   db_irq;
   logic                  sup_irq;
   logic                  starve;
@@ -60,6 +61,7 @@ module tb_fabric;
     .drain_req_o     (drain_req),
     .drain_ack_i     (drain_ack),
     .frame_pulse_i   (frame_pulse),
+    .time_o          (time_base),
     .db_irq_o        (db_irq),
     .sup_irq_o       (sup_irq),
     .starve_o        (starve),
@@ -104,6 +106,7 @@ module tb_fabric;
     out.rsp_valid = fab_rsp_valid;
     out.rsp       = fab_rsp;
     out.drain_req = drain_req;
+    out.time_base = time_base;
     out.db_irq    = db_irq;
     out.sup_irq   = sup_irq;
     out.starve    = starve;

@@ -44,6 +44,7 @@ set data_outputs [get_ports {
   rsp_o
   bcast_o
   drain_req_o
+  time_o
   db_irq_o
   sup_irq_o
   starve_o

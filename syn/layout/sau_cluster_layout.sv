@@ -27,6 +27,7 @@ module sau_cluster_layout
 
   // Time base and interrupts
   input  logic                                frame_pulse_i,
+  output logic       [           TimeW-1:0]   time_o,
   output logic       [   Cfg.num_cores-1:0]   db_irq_o,
   output logic                                sup_irq_o,
   output logic                                starve_o,
@@ -61,6 +62,7 @@ module sau_cluster_layout
     .drain_req_o  (drain_req_o),
     .drain_ack_i  (drain_ack_i),
     .frame_pulse_i(frame_pulse_i),
+    .time_o       (time_o),
     .db_irq_o     (db_irq_o),
     .sup_irq_o    (sup_irq_o),
     .starve_o     (starve_o),

@@ -29,6 +29,7 @@ module tb_layout_reset;
   logic       [ NumReq-1:0]   drain_req;
   logic       [ NumReq-1:0]   drain_ack;
   logic                       frame_pulse;
+  logic       [   TimeW-1:0]  time_base;
   logic       [NumCores-1:0]  db_irq;
   logic                       sup_irq;
   logic                       starve;
@@ -56,6 +57,7 @@ module tb_layout_reset;
     .drain_req_o  (drain_req),
     .drain_ack_i  (drain_ack),
     .frame_pulse_i(frame_pulse),
+    .time_o       (time_base),
     .db_irq_o     (db_irq),
     .sup_irq_o    (sup_irq),
     .starve_o     (starve),
@@ -102,6 +104,7 @@ module tb_layout_reset;
     check(!$isunknown(starve), $sformatf("%s: starve_o = %b", phase, starve));
     check(!$isunknown(pready), $sformatf("%s: pready_o = %b", phase, pready));
     check(!$isunknown(pslverr), $sformatf("%s: pslverr_o = %b", phase, pslverr));
+    check(!$isunknown(time_base), $sformatf("%s: time_o = %h", phase, time_base));
   endtask
 
   // ==========================================================================
@@ -157,6 +160,8 @@ module tb_layout_reset;
       check(rsp_valid == '0, $sformatf("cycle R + %0d: response with no request", cycle));
       check(bcast_valid() == '0, $sformatf("cycle R + %0d: broadcast with no lock", cycle));
       check(db_irq == '0, $sformatf("cycle R + %0d: doorbell interrupt", cycle));
+      check(time_base == TimeW'(cycle),
+            $sformatf("cycle R + %0d: time_o = %0d", cycle, time_base));
       if (cycle == 0) begin
         check(req_ready == '0, "cycle R: a port is ready");
       end else begin
