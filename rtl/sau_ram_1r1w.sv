@@ -46,7 +46,6 @@ module sau_ram_1r1w #(
     logic [MacroAddrW-1:0] wr_row;
     logic [     TileW-1:0] rd_tile;
     logic [     TileW-1:0] wr_tile;
-    logic [     TileW-1:0] rd_tile_q;
     logic [      PadW-1:0] rd_data_padded;
 
     if ((Depth % MacroDepth) != 0) begin : g_bad_depth
@@ -89,13 +88,29 @@ module sau_ram_1r1w #(
 
     // Output tile select
     // The select is a pipeline copy of the address and has no reset, because
-    // the output is defined only in the cycle after a read.
-    always_ff @(posedge clk_i) begin
-      rd_tile_q <= rd_tile;
+    // the output is defined only in the cycle after a read. Each tile is
+    // matched against it, so a select past the last tile reads zero rather
+    // than an element outside the array. A single tile needs no select.
+    if (Tiles > 1) begin : g_read_select
+      logic [TileW-1:0] rd_tile_q;
+
+      always_ff @(posedge clk_i) begin
+        rd_tile_q <= rd_tile;
+      end
+
+      always_comb begin
+        rd_data_padded = '0;
+        for (int unsigned tile = 0; tile < Tiles; tile++) begin
+          if (rd_tile_q == TileW'(tile)) begin
+            rd_data_padded = tile_data[tile];
+          end
+        end
+      end
+    end else begin : g_read_single
+      assign rd_data_padded = tile_data[0];
     end
 
-    assign rd_data_padded = tile_data[rd_tile_q];
-    assign rd_data_o      = rd_data_padded[Width-1:0];
+    assign rd_data_o = rd_data_padded[Width-1:0];
 
     // Columns past Width are padding
     if (PadW > Width) begin : g_pad_unused

@@ -264,14 +264,14 @@ module sau_regs
       REG_TIME_LO:      read_data = time_i[ApbDataW-1:0];
       REG_TIME_HI:      read_data = time_hi_q;
       REG_IRQ_STATUS:   read_data = ApbDataW'(irq_status_q);
-      REG_WAIT_LIMIT:   read_data = wait_limit_q[slot_q[1:0]];
-      REG_HOLD_LIMIT:   read_data = hold_limit_q[slot_q[1:0]];
+      REG_WAIT_LIMIT:   read_data = class_word(wait_limit_q, slot_q[1:0]);
+      REG_HOLD_LIMIT:   read_data = class_word(hold_limit_q, slot_q[1:0]);
       REG_EVENT_LEVEL:  read_data = ApbDataW'(event_level_i);
       REG_EVENT_LOCK:   read_data = event_lock_word;
       REG_EVENT_WAIT:   read_data = event_valid_i ? event_length_i : '0;
-      REG_CLASS_EVENTS: read_data = class_events_i[slot_q[1:0]];
+      REG_CLASS_EVENTS: read_data = class_word(class_events_i, slot_q[1:0]);
       REG_REFLAGGED:    read_data = reflagged_i;
-      REG_CLASS_MAP:    read_data = class_map_q[slot_q];
+      REG_CLASS_MAP:    read_data = map_word(class_map_q, slot_q);
       default:          read_data = '0;
     endcase
   end
@@ -458,6 +458,33 @@ module sau_regs
 
   assign wait_limit_o = wait_limit_q;
   assign hold_limit_o = hold_limit_q;
+
+  // ==========================================================================
+  // Register array reads
+  // ==========================================================================
+  // The slot field addresses four class words and sixteen map words, more
+  // than a configuration may hold. Each word is matched against the slot, so
+  // a slot past the configured words reads zero instead of an element
+  // outside the array.
+  function automatic logic [ApbDataW-1:0] class_word(
+      logic [NumClasses-1:0][ApbDataW-1:0] words, logic [1:0] index);
+    class_word = '0;
+    for (int unsigned i = 0; i < NumClasses; i++) begin
+      if (32'(index) == i) begin
+        class_word = words[i];
+      end
+    end
+  endfunction
+
+  function automatic logic [ApbDataW-1:0] map_word(
+      logic [NumMapRegs-1:0][ApbDataW-1:0] words, logic [3:0] index);
+    map_word = '0;
+    for (int unsigned i = 0; i < NumMapRegs; i++) begin
+      if (32'(index) == i) begin
+        map_word = words[i];
+      end
+    end
+  endfunction
 
   // ==========================================================================
   // Assertions
