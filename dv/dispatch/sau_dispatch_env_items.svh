@@ -258,4 +258,11 @@ class sau_dsp_knobs;
   int unsigned              reset_min         = 1;
   int unsigned              reset_max         = 6;
 
+  // Overrides for reproducing a random run with a narrower mix
+  function void apply_plusargs();
+    void'($value$plusargs("WINDOW_PCT=%d", window_pct));
+    void'($value$plusargs("ACC_MASK=%h", acc_mask));
+    void'($value$plusargs("GAP_PCT=%d", gap_pct));
+  endfunction
+
 endclass

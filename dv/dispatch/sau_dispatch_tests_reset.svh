@@ -345,7 +345,8 @@ typedef enum int {
   MIX_RESET,
   MIX_DROP,
   MIX_STEPS,
-  MIX_CANCEL
+  MIX_CANCEL,
+  MIX_WINDOW
 } sau_dsp_mix_e;
 
 class test_dsp_random extends sau_dsp_test;
@@ -357,6 +358,7 @@ class test_dsp_random extends sau_dsp_test;
   function new(sau_dsp_env env, sau_dsp_mix_e mix);
     super.new(env);
     this.mix = mix;
+    if (mix == MIX_WINDOW) cycles = 8000;
     void'($value$plusargs("CYCLES=%d", cycles));
   endfunction
 
@@ -401,9 +403,15 @@ class test_dsp_random extends sau_dsp_test;
         knobs.lead_min   = 40;
         knobs.lead_max   = 250;
       end
+      MIX_WINDOW: begin
+        knobs.acc_mask   = 4'b0010;
+        knobs.window_pct = 5;
+        knobs.gap_pct    = 70;
+      end
       default: begin
       end
     endcase
+    knobs.apply_plusargs();
   endfunction
 
   // Software: register changes, event pops, clears and time steps
@@ -587,6 +595,10 @@ function automatic sau_dsp_test create_test(string name, sau_dsp_env env);
     end
     "dsp_random_cancel": begin
       test_dsp_random t = new(env, MIX_CANCEL);
+      return t;
+    end
+    "dsp_random_window": begin
+      test_dsp_random t = new(env, MIX_WINDOW);
       return t;
     end
     default: return null;
