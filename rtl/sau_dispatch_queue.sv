@@ -552,7 +552,9 @@ module sau_dispatch_queue
       end
     end
     for (int unsigned i = 0; i + 1 < Jobs; i++) begin
-      bad_prefix[i] = (due_q[i+1] && !due_q[i]) || (behind_q[i+1] && !behind_q[i]);
+      // A probe whose submit then fails its lead check can carry a key outside
+      // the window, so the insertion marks form a prefix only when used.
+      bad_prefix[i] = (due_q[i+1] && !due_q[i]) || (insert && behind_q[i+1] && !behind_q[i]);
       bad_order[i] = valid_q[i+1] && !due_q[i] && !due_q[i+1] &&
           !key_at_or_before(job_q[i].key, job_q[i+1].key);
     end
