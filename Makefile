@@ -11,7 +11,7 @@ BUILD        ?= build
 VERILATOR    ?= verilator
 SLANG        ?= slang
 SIM_FILES    := rtl/asap7/fakeregfile_128x64.sv
-UNITS        := mem_lane lock_bank drain ingress doorbell fairness resp fabric_if
+UNITS        := mem_lane lock_bank drain ingress doorbell fairness resp fabric_if dispatch_queue
 
 # Every Verilator test build is a coverage build and starts from random
 # register contents, as the simulator of record starts from X
@@ -64,7 +64,8 @@ elab-%:
 # ============================================================================
 # Tests
 # ============================================================================
-test: test-unit test-unit-vl test-model test-top test-top-vl test-fab test-fab-vl test-layout test-layout-vl
+test: test-unit test-unit-vl test-model test-top test-top-vl test-fab test-fab-vl test-layout test-layout-vl \
+      test-dispatch-model test-dispatch test-dispatch-vl
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNITS)))
 test-unit-vl: $(addprefix $(BUILD)/unit-vl/,$(addsuffix .pass,$(UNITS)))
