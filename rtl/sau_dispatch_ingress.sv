@@ -5,59 +5,59 @@
 module sau_dispatch_ingress
   import sau_dispatch_pkg::*;
 #(
-    parameter sau_dispatch_cfg_t Cfg   = DispatchFullCfg,
-    parameter type               req_t = sau_dispatch_req_t,
+  parameter sau_dispatch_cfg_t Cfg   = DispatchFullCfg,
+  parameter type               req_t = sau_dispatch_req_t,
 
-    localparam int unsigned NumSrc     = Cfg.num_src,
-    localparam int unsigned NumAcc     = Cfg.num_acc,
-    localparam int unsigned Jobs       = Cfg.jobs_per_acc,
-    localparam int unsigned SymEntries = Cfg.sym_entries,
-    localparam int unsigned LevelW     = SlotW + 1,
-    localparam int unsigned FifoLevelW = $clog2(Cfg.rsp_fifo_depth + 1)
+  localparam int unsigned NumSrc     = Cfg.num_src,
+  localparam int unsigned NumAcc     = Cfg.num_acc,
+  localparam int unsigned Jobs       = Cfg.jobs_per_acc,
+  localparam int unsigned SymEntries = Cfg.sym_entries,
+  localparam int unsigned LevelW     = SlotW + 1,
+  localparam int unsigned FifoLevelW = $clog2(Cfg.rsp_fifo_depth + 1)
 ) (
-    input logic clk_i,
-    // Assertions sample the reset as their disable condition.
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  // Assertions sample the reset as their disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    // Request channel
-    input  logic req_valid_i,
-    output logic req_ready_o,
-    input  req_t req_i,
+  // Request channel
+  input  logic req_valid_i,
+  output logic req_ready_o,
+  input  req_t req_i,
 
-    // Shared state
-    input logic [ TimeW-1:0] time_q_i,
-    input logic [NumSrc-1:0] src_reset_i,
+  // Shared state
+  input logic [ TimeW-1:0] time_q_i,
+  input logic [NumSrc-1:0] src_reset_i,
 
-    // Registers
-    input logic [    NumAcc-1:0] acc_enable_i,
-    input logic [HsfCyclesW-1:0] hsf_cycles_i,
-    input logic [      HsfW-1:0] hsf_count_i,
-    input logic [ SymCountW-1:0] sym_count_i,
-    input logic [ SymStartW-1:0] sym_start_i [SymEntries],
+  // Registers
+  input logic [    NumAcc-1:0] acc_enable_i,
+  input logic [HsfCyclesW-1:0] hsf_cycles_i,
+  input logic [      HsfW-1:0] hsf_count_i,
+  input logic [ SymCountW-1:0] sym_count_i,
+  input logic [ SymStartW-1:0] sym_start_i [SymEntries],
 
-    // Response FIFO
-    input logic [FifoLevelW-1:0] rsp_fifo_level_i,
+  // Response FIFO
+  input logic [FifoLevelW-1:0] rsp_fifo_level_i,
 
-    // Transfers to the units
-    output sau_dispatch_probe_t   probe_o,
-    output sau_dispatch_exec_t    exec_o,
-    output sau_dispatch_word_wr_t word_wr_o,
-    output sau_dispatch_rsp_wr_t  rsp_wr_o,
+  // Transfers to the units
+  output sau_dispatch_probe_t   probe_o,
+  output sau_dispatch_exec_t    exec_o,
+  output sau_dispatch_word_wr_t word_wr_o,
+  output sau_dispatch_rsp_wr_t  rsp_wr_o,
 
-    // Slot releases
-    input logic [NumAcc-1:0]           exec_removed_i,
-    input logic [NumAcc-1:0][Jobs-1:0] free_i,
+  // Slot releases
+  input logic [NumAcc-1:0]           exec_removed_i,
+  input logic [NumAcc-1:0][Jobs-1:0] free_i,
 
-    // Job slot pool
-    output logic [  GenW-1:0] slot_gen_o  [NumAcc][Jobs],
-    output logic [  SrcW-1:0] slot_src_o  [NumAcc][Jobs],
-    output logic [  TagW-1:0] slot_tag_o  [NumAcc][Jobs],
-    output logic [LevelW-1:0] live_count_o[NumAcc],
+  // Job slot pool
+  output logic [  GenW-1:0] slot_gen_o  [NumAcc][Jobs],
+  output logic [  SrcW-1:0] slot_src_o  [NumAcc][Jobs],
+  output logic [  TagW-1:0] slot_tag_o  [NumAcc][Jobs],
+  output logic [LevelW-1:0] live_count_o[NumAcc],
 
-    // Monitor
-    output logic [NumAcc-1:0] submitted_o
+  // Monitor
+  output logic [NumAcc-1:0] submitted_o
 );
 
   // ==========================================================================

@@ -5,55 +5,55 @@
 module sau_dispatch_launch
   import sau_dispatch_pkg::*;
 #(
-    parameter sau_dispatch_cfg_t Cfg      = DispatchFullCfg,
-    parameter int unsigned       AccIndex = 0,
-    parameter type               start_t  = sau_dispatch_start_t,
-    parameter type               done_t   = sau_dispatch_done_t,
+  parameter sau_dispatch_cfg_t Cfg      = DispatchFullCfg,
+  parameter int unsigned       AccIndex = 0,
+  parameter type               start_t  = sau_dispatch_start_t,
+  parameter type               done_t   = sau_dispatch_done_t,
 
-    localparam int unsigned Jobs   = Cfg.jobs_per_acc,
-    localparam int unsigned NumSrc = Cfg.num_src,
-    localparam int unsigned LevelW = SlotW + 1
+  localparam int unsigned Jobs   = Cfg.jobs_per_acc,
+  localparam int unsigned NumSrc = Cfg.num_src,
+  localparam int unsigned LevelW = SlotW + 1
 ) (
-    input logic clk_i,
-    // Assertions sample the reset as their disable condition.
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  // Assertions sample the reset as their disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    // Shared state
-    input logic [  KeyW-1:0] time_key_i,
-    input logic              fault_i,
-    input logic [NumSrc-1:0] src_reset_i,
-    input logic              acc_reset_i,
-    input logic [LimitW-1:0] grace_i,
-    input logic [LimitW-1:0] late_limit_i,
+  // Shared state
+  input logic [  KeyW-1:0] time_key_i,
+  input logic              fault_i,
+  input logic [NumSrc-1:0] src_reset_i,
+  input logic              acc_reset_i,
+  input logic [LimitW-1:0] grace_i,
+  input logic [LimitW-1:0] late_limit_i,
 
-    // Ingress
-    input  sau_dispatch_probe_t                probe_i,
-    input  sau_dispatch_exec_t                 exec_i,
-    input  sau_dispatch_word_wr_t              word_wr_i,
-    input  logic                  [  GenW-1:0] slot_gen_i    [Jobs],
-    input  logic                  [  SrcW-1:0] slot_src_i    [Jobs],
-    output logic                               exec_removed_o,
-    output logic                  [  Jobs-1:0] free_o,
-    output logic                  [LevelW-1:0] level_o,
+  // Ingress
+  input  sau_dispatch_probe_t                probe_i,
+  input  sau_dispatch_exec_t                 exec_i,
+  input  sau_dispatch_word_wr_t              word_wr_i,
+  input  logic                  [  GenW-1:0] slot_gen_i    [Jobs],
+  input  logic                  [  SrcW-1:0] slot_src_i    [Jobs],
+  output logic                               exec_removed_o,
+  output logic                  [  Jobs-1:0] free_o,
+  output logic                  [LevelW-1:0] level_o,
 
-    // Accelerator
-    output logic   acc_start_valid_o,
-    input  logic   acc_start_ready_i,
-    output start_t acc_start_o,
-    input  logic   acc_done_valid_i,
-    input  done_t  acc_done_i,
+  // Accelerator
+  output logic   acc_start_valid_o,
+  input  logic   acc_start_ready_i,
+  output start_t acc_start_o,
+  input  logic   acc_done_valid_i,
+  input  done_t  acc_done_i,
 
-    // Ends
-    output sau_dispatch_end_one_t             end_done_o,
-    output sau_dispatch_end_one_t             end_drop_o,
-    output logic                  [ Jobs-1:0] end_reset_o,
-    output logic                  [ Jobs-1:0] end_fault_o,
-    output logic                  [LateW-1:0] slot_late_o[Jobs],
+  // Ends
+  output sau_dispatch_end_one_t             end_done_o,
+  output sau_dispatch_end_one_t             end_drop_o,
+  output logic                  [ Jobs-1:0] end_reset_o,
+  output logic                  [ Jobs-1:0] end_fault_o,
+  output logic                  [LateW-1:0] slot_late_o[Jobs],
 
-    // Monitor
-    output sau_dispatch_mon_t mon_o
+  // Monitor
+  output sau_dispatch_mon_t mon_o
 );
 
   // ==========================================================================
@@ -98,32 +98,32 @@ module sau_dispatch_launch
   logic [ Jobs-1:0] fault_end;
 
   sau_dispatch_queue #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) u_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .time_key_i    (time_key_i),
-      .fault_i       (fault_i),
-      .src_reset_i   (src_reset_i),
-      .acc_reset_i   (acc_reset_i),
-      .grace_i       (grace_i),
-      .probe_i       (probe_i),
-      .exec_i        (exec_i),
-      .start_i       (start),
-      .exec_removed_o(exec_removed_o),
-      .load_o        (load),
-      .load_slot_o   (load_slot),
-      .offered_o     (offered),
-      .head_slot_o   (head_slot),
-      .head_wait_o   (head_wait),
-      .next_slot_o   (next_slot),
-      .drop_o        (drop),
-      .drop_slot_o   (drop_slot),
-      .drop_late_o   (drop_late),
-      .drop_source_o (drop_source),
-      .fault_end_o   (fault_end),
-      .free_o        (free_o),
-      .level_o       (level_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .time_key_i    (time_key_i),
+    .fault_i       (fault_i),
+    .src_reset_i   (src_reset_i),
+    .acc_reset_i   (acc_reset_i),
+    .grace_i       (grace_i),
+    .probe_i       (probe_i),
+    .exec_i        (exec_i),
+    .start_i       (start),
+    .exec_removed_o(exec_removed_o),
+    .load_o        (load),
+    .load_slot_o   (load_slot),
+    .offered_o     (offered),
+    .head_slot_o   (head_slot),
+    .head_wait_o   (head_wait),
+    .next_slot_o   (next_slot),
+    .drop_o        (drop),
+    .drop_slot_o   (drop_slot),
+    .drop_late_o   (drop_late),
+    .drop_source_o (drop_source),
+    .fault_end_o   (fault_end),
+    .free_o        (free_o),
+    .level_o       (level_o)
   );
 
   // ==========================================================================
@@ -146,16 +146,16 @@ module sau_dispatch_launch
     assign read_index[port] = IndexW'(next_slot[port]);
 
     sau_ram_1r1w #(
-        .Depth(Jobs),
-        .Width(WordW)
+      .Depth(Jobs),
+      .Width(WordW)
     ) u_word_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (1'b1),
-        .rd_addr_i(read_index[port]),
-        .rd_data_o(read_word[port]),
-        .wr_en_i  (word_write),
-        .wr_addr_i(word_write_index),
-        .wr_data_i(word_wr_i.word)
+      .clk_i    (clk_i),
+      .rd_en_i  (1'b1),
+      .rd_addr_i(read_index[port]),
+      .rd_data_o(read_word[port]),
+      .wr_en_i  (word_write),
+      .wr_addr_i(word_write_index),
+      .wr_data_i(word_wr_i.word)
     );
 
     // Slot and generation of the word, valid with the read data

@@ -5,40 +5,40 @@
 module sau_dispatch_monitor
   import sau_dispatch_pkg::*;
 #(
-    parameter sau_dispatch_cfg_t Cfg = DispatchFullCfg,
+  parameter sau_dispatch_cfg_t Cfg = DispatchFullCfg,
 
-    localparam int unsigned NumAcc      = Cfg.num_acc,
-    localparam int unsigned Depth       = Cfg.event_fifo_depth,
-    localparam int unsigned LevelW      = $clog2(Depth + 1),
-    localparam int unsigned NumCounters = 5,
-    localparam int unsigned FaultW      = 3
+  localparam int unsigned NumAcc      = Cfg.num_acc,
+  localparam int unsigned Depth       = Cfg.event_fifo_depth,
+  localparam int unsigned LevelW      = $clog2(Depth + 1),
+  localparam int unsigned NumCounters = 5,
+  localparam int unsigned FaultW      = 3
 ) (
-    input logic clk_i,
-    // Assertions sample the reset as their disable condition.
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  // Assertions sample the reset as their disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    // Time step
-    input  logic [TimeW-1:0] time_q_i,
-    output logic             fault_o,
+  // Time step
+  input  logic [TimeW-1:0] time_q_i,
+  output logic             fault_o,
 
-    // Events of the launch units and the ingress
-    input sau_dispatch_mon_t mon_i[NumAcc],
+  // Events of the launch units and the ingress
+  input sau_dispatch_mon_t mon_i[NumAcc],
 
-    // Register controls
-    input logic                     event_pop_i,
-    input logic                     lost_clear_i,
-    input logic [NumEventKinds-1:0] irq_clear_i,
-    input logic [       FaultW-1:0] fault_clear_i,
+  // Register controls
+  input logic                     event_pop_i,
+  input logic                     lost_clear_i,
+  input logic [NumEventKinds-1:0] irq_clear_i,
+  input logic [       FaultW-1:0] fault_clear_i,
 
-    // Register view
-    output sau_dispatch_event_t                     event_head_o,
-    output logic                [       LevelW-1:0] event_level_o,
-    output logic                [       CountW-1:0] counter_o     [NumAcc][NumCounters],
-    output logic                [       CountW-1:0] lost_o,
-    output logic                [NumEventKinds-1:0] irq_status_o,
-    output logic                [       FaultW-1:0] fault_status_o
+  // Register view
+  output sau_dispatch_event_t                     event_head_o,
+  output logic                [       LevelW-1:0] event_level_o,
+  output logic                [       CountW-1:0] counter_o     [NumAcc][NumCounters],
+  output logic                [       CountW-1:0] lost_o,
+  output logic                [NumEventKinds-1:0] irq_status_o,
+  output logic                [       FaultW-1:0] fault_status_o
 );
 
   // ==========================================================================

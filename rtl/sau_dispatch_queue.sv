@@ -5,47 +5,47 @@
 module sau_dispatch_queue
   import sau_dispatch_pkg::*;
 #(
-    parameter sau_dispatch_cfg_t Cfg = DispatchFullCfg,
+  parameter sau_dispatch_cfg_t Cfg = DispatchFullCfg,
 
-    localparam int unsigned Jobs   = Cfg.jobs_per_acc,
-    localparam int unsigned NumSrc = Cfg.num_src,
-    localparam int unsigned LevelW = SlotW + 1
+  localparam int unsigned Jobs   = Cfg.jobs_per_acc,
+  localparam int unsigned NumSrc = Cfg.num_src,
+  localparam int unsigned LevelW = SlotW + 1
 ) (
-    input logic clk_i,
-    // Assertions sample the reset as their disable condition.
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  // Assertions sample the reset as their disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    // Shared state
-    input logic [  KeyW-1:0] time_key_i,
-    input logic              fault_i,
-    input logic [NumSrc-1:0] src_reset_i,
-    input logic              acc_reset_i,
-    input logic [LimitW-1:0] grace_i,
+  // Shared state
+  input logic [  KeyW-1:0] time_key_i,
+  input logic              fault_i,
+  input logic [NumSrc-1:0] src_reset_i,
+  input logic              acc_reset_i,
+  input logic [LimitW-1:0] grace_i,
 
-    // Requests
-    input  sau_dispatch_probe_t probe_i,
-    input  sau_dispatch_exec_t  exec_i,
-    output logic                exec_removed_o,
+  // Requests
+  input  sau_dispatch_probe_t probe_i,
+  input  sau_dispatch_exec_t  exec_i,
+  output logic                exec_removed_o,
 
-    // Offer
-    input  logic             start_i,
-    output logic             load_o,
-    output logic [SlotW-1:0] load_slot_o,
-    output logic             offered_o,
-    output logic [SlotW-1:0] head_slot_o,
-    output logic [WaitW-1:0] head_wait_o,
-    output logic [SlotW-1:0] next_slot_o[2],
+  // Offer
+  input  logic             start_i,
+  output logic             load_o,
+  output logic [SlotW-1:0] load_slot_o,
+  output logic             offered_o,
+  output logic [SlotW-1:0] head_slot_o,
+  output logic [WaitW-1:0] head_wait_o,
+  output logic [SlotW-1:0] next_slot_o[2],
 
-    // Ends
-    output logic              drop_o,
-    output logic [ SlotW-1:0] drop_slot_o,
-    output logic [ LateW-1:0] drop_late_o,
-    output logic [  SrcW-1:0] drop_source_o,
-    output logic [  Jobs-1:0] fault_end_o,
-    output logic [  Jobs-1:0] free_o,
-    output logic [LevelW-1:0] level_o
+  // Ends
+  output logic              drop_o,
+  output logic [ SlotW-1:0] drop_slot_o,
+  output logic [ LateW-1:0] drop_late_o,
+  output logic [  SrcW-1:0] drop_source_o,
+  output logic [  Jobs-1:0] fault_end_o,
+  output logic [  Jobs-1:0] free_o,
+  output logic [LevelW-1:0] level_o
 );
 
   // ==========================================================================

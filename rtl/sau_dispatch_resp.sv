@@ -5,45 +5,45 @@
 module sau_dispatch_resp
   import sau_dispatch_pkg::*;
 #(
-    parameter sau_dispatch_cfg_t Cfg   = DispatchFullCfg,
-    parameter type               rsp_t = sau_dispatch_rsp_t,
+  parameter sau_dispatch_cfg_t Cfg   = DispatchFullCfg,
+  parameter type               rsp_t = sau_dispatch_rsp_t,
 
-    localparam int unsigned NumSrc = Cfg.num_src,
-    localparam int unsigned NumAcc = Cfg.num_acc,
-    localparam int unsigned Jobs   = Cfg.jobs_per_acc,
-    localparam int unsigned Depth  = Cfg.rsp_fifo_depth,
-    localparam int unsigned LevelW = $clog2(Depth + 1)
+  localparam int unsigned NumSrc = Cfg.num_src,
+  localparam int unsigned NumAcc = Cfg.num_acc,
+  localparam int unsigned Jobs   = Cfg.jobs_per_acc,
+  localparam int unsigned Depth  = Cfg.rsp_fifo_depth,
+  localparam int unsigned LevelW = $clog2(Depth + 1)
 ) (
-    input logic clk_i,
-    // Assertions sample the reset as their disable condition.
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  // Assertions sample the reset as their disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    // Shared state
-    input logic [NumSrc-1:0] src_reset_i,
+  // Shared state
+  input logic [NumSrc-1:0] src_reset_i,
 
-    // Responses from the ingress
-    input  sau_dispatch_rsp_wr_t              rsp_wr_i,
-    output logic                 [LevelW-1:0] fifo_level_o,
+  // Responses from the ingress
+  input  sau_dispatch_rsp_wr_t              rsp_wr_i,
+  output logic                 [LevelW-1:0] fifo_level_o,
 
-    // Ends from the launch units
-    input sau_dispatch_end_one_t            end_done_i [NumAcc],
-    input sau_dispatch_end_one_t            end_drop_i [NumAcc],
-    input logic                  [Jobs-1:0] end_reset_i[NumAcc],
-    input logic                  [Jobs-1:0] end_fault_i[NumAcc],
+  // Ends from the launch units
+  input sau_dispatch_end_one_t            end_done_i [NumAcc],
+  input sau_dispatch_end_one_t            end_drop_i [NumAcc],
+  input logic                  [Jobs-1:0] end_reset_i[NumAcc],
+  input logic                  [Jobs-1:0] end_fault_i[NumAcc],
 
-    // Job slots
-    input  logic [ LateW-1:0]           slot_late_i[NumAcc][Jobs],
-    input  logic [  GenW-1:0]           slot_gen_i [NumAcc][Jobs],
-    input  logic [  SrcW-1:0]           slot_src_i [NumAcc][Jobs],
-    input  logic [  TagW-1:0]           slot_tag_i [NumAcc][Jobs],
-    output logic [NumAcc-1:0][Jobs-1:0] free_o,
+  // Job slots
+  input  logic [ LateW-1:0]           slot_late_i[NumAcc][Jobs],
+  input  logic [  GenW-1:0]           slot_gen_i [NumAcc][Jobs],
+  input  logic [  SrcW-1:0]           slot_src_i [NumAcc][Jobs],
+  input  logic [  TagW-1:0]           slot_tag_i [NumAcc][Jobs],
+  output logic [NumAcc-1:0][Jobs-1:0] free_o,
 
-    // Response channel
-    output logic rsp_valid_o,
-    input  logic rsp_ready_i,
-    output rsp_t rsp_o
+  // Response channel
+  output logic rsp_valid_o,
+  input  logic rsp_ready_i,
+  output rsp_t rsp_o
 );
 
   // ==========================================================================
