@@ -26,3 +26,7 @@ SIM_CMD       = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
 # Text that the simulator prints with every run-time message; a log without
 # it stopped before simulation started
 SIM_RUNTIME_MARK = Time: 
+
+# Simulator of record: registers of one module start from random values
+# $(1) seed, $(2) module
+SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
