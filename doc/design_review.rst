@@ -220,3 +220,94 @@ run that covers it. A test named here is a top-level test of the testbench
      - serious
      - Room counts the releases accepted in the previous cycle.
      - drain and ingress unit tests; lock-bank pipeline model
+
+2 Job dispatcher
+================
+
+The job dispatcher's plan was reviewed in the same way, by a reviewer who
+had no part in it and hunted faults in ordinary operation, at limits and
+against the budgets. Every finding below was settled in the job dispatcher
+interface specification, except where the fix column says otherwise. A test
+named here is a top-level test of the dispatcher testbench (``make test``)
+unless it names the queue's unit testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - JD-1
+     - In the last cycle of frame F a submit asks for key (F+1):0. Its lead
+       in key space is 3.9 million cycles, so it is accepted, but the frame
+       pulse makes it due before its insertion and prefetch are done, and
+       no offer cycle can be predicted.
+     - serious
+     - The offer rises at due + 2, or, for a job due in ``t + 3``, at
+       ``t + 6``, the first cycle the pipeline allows. The job is reported
+       late.
+     - ``dsp_frame_end_key``
+   * - JD-2
+     - Head A is due and offered while its accelerator is busy. A submit
+       brings a key 2^30 − 5 ahead of the time base, which against A's key
+       looks earlier, so it is placed ahead of A and A's handshake removes
+       the wrong job.
+     - serious
+     - Every entry keeps a sticky due mark, and a new job is placed behind
+       every due entry, so the pairwise compare only meets keys inside the
+       window.
+     - ``dsp_far_key_busy``; queue unit test
+   * - JD-3
+     - The synchronization unit is reset and ``time_i`` drops to zero. A
+       queued key reads as 126 frames past and is offered one cycle before a
+       separately staged backward-step check flags the fault.
+     - serious
+     - The step compare runs on the registered time in the same cycle as the
+       due compares, and a fault blocks every offer load of that cycle.
+     - ``dsp_backward_step``
+   * - JD-4
+     - A drop-if-late job departs as a drop in the cycle its source's cancel
+       executes. The cancel answers OK and frees the slot while the drop's
+       end message is pending on it, so the job ends twice.
+     - serious
+     - A job counts as queued only until its offer loads or it departs. A
+       cancel that meets either, or a fault, is refused with
+       ``ST_NOT_QUEUED``.
+     - ``dsp_cancel_meets``; queue unit test
+   * - JD-5
+     - Two accelerators start late jobs in one cycle with a late limit of
+       zero. The event FIFO takes one event, and the other is neither logged
+       nor counted, because it did not find the FIFO full.
+     - serious
+     - Every event not written in its own cycle, for any reason, is counted
+       in ``LOST``.
+     - ``dsp_late_all``
+   * - JD-6
+     - A 3-bit generation repeats after 8 reuses of a slot, so a late cancel
+       of job 1 can remove job 9.
+     - minor
+     - The generation is 8 bits and slots are allocated round robin.
+     - ``dsp_slot_reuse``
+   * - JD-7
+     - A forward step of 256 frames leaves the 31-bit key unchanged, and one
+       of 128 frames or more turns due keys back into future ones.
+     - minor
+     - A forward step of 2^30 keys or more is a time fault.
+     - ``dsp_forward_step``
+   * - JD-8
+     - A block estimated at 60,000 to 100,000 cells is laid out at full
+       size, above the 40,000 cells at which the synchronization unit's
+       layout was reduced.
+     - minor
+     - Not changed. The router on these machines takes 150,000 cells in
+       about five minutes, and the 40,000-cell figure was wrong for it.
+     - not yet laid out (README known issues)
+   * - JD-9
+     - The end message carried the 64-bit start time, which needs 8,192
+       flops that no table of the plan lists.
+     - minor
+     - The end message carries the lateness, saturated at 16 bits.
+     - every top-level test (the scoreboard compares each end message)
