@@ -24,7 +24,7 @@ LCOV_RC           := --rc branch_coverage=1
 # than its binary, so CI runs each test once. A unit binary has no make
 # dependencies, so its data are compared with the sources as well. Problems
 # are collected in problems.txt, so that the figures are still printed.
-coverage-data: $(TOP_VL_BIN) $(FAB_VL_BIN)
+coverage-data: $(TOP_VL_BIN) $(FAB_VL_BIN) $(DSP_VL_BIN)
 	@mkdir -p $(COVER_DIR)
 	@fresh() { ref=$$1; shift; for file; do [ -f "$$file" ] && [ "$$file" -nt "$$ref" ] || return 1; done; }; \
 	listed() { awk -v dir=$$2 '!/^#/ && NF { print dir "/" $$1 "." $$2 ".dat" }' $$1; }; \
@@ -39,12 +39,15 @@ coverage-data: $(TOP_VL_BIN) $(FAB_VL_BIN)
 	  $(MAKE) --no-print-directory test-top-vl || echo "cluster runs failed" >> $$problems; \
 	fresh $(FAB_VL_BIN) $$(listed $(FAB_TESTS) $(FAB_VL_DIR)/cov) || \
 	  $(MAKE) --no-print-directory test-fab-vl || echo "fabric runs failed" >> $$problems; \
+	fresh $(DSP_VL_BIN) $$(listed $(DSP_TESTS) $(DSP_VL_DIR)/cov) || \
+	  $(MAKE) --no-print-directory test-dispatch-vl || echo "dispatcher runs failed" >> $$problems; \
 	: > $(COVER_DIR)/files.txt; \
 	for unit in $(UNITS); do \
 	  echo $(BUILD)/unit-vl/$$unit.dat >> $(COVER_DIR)/files.txt; \
 	done; \
 	listed $(TOP_TESTS) $(TOP_VL_DIR)/cov >> $(COVER_DIR)/files.txt; \
 	listed $(FAB_TESTS) $(FAB_VL_DIR)/cov >> $(COVER_DIR)/files.txt; \
+	listed $(DSP_TESTS) $(DSP_VL_DIR)/cov >> $(COVER_DIR)/files.txt; \
 	while read -r file; do \
 	  [ -f "$$file" ] || echo "missing data file $$file" >> $$problems; \
 	done < $(COVER_DIR)/files.txt; \
