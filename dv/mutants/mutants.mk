@@ -4,9 +4,11 @@
 # ============================================================================
 
 # Units whose own tests pass; their rows of the table run in CI
-MUTANT_UNITS ?= mem_lane ingress doorbell lock_bank waiter drain resp fairness regs fabric_if
+MUTANT_UNITS ?= mem_lane ingress doorbell lock_bank waiter drain resp fairness regs fabric_if \
+                dsp_ingress dsp_queue dsp_launch dsp_resp dsp_monitor dsp_regs
 
-MUTANT_TABLE := dv/mutants/mutants.tsv
+# One table per block: the synchronization unit's and the job dispatcher's
+MUTANT_TABLE := dv/mutants/mutants.tsv dv/mutants/dispatch_mutants.tsv
 MUTANT_IDS   := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
                   '!/^\#/ && index(units, " " $$2 " ") { print $$1 }' $(MUTANT_TABLE))
 MUTANT_DIR   := $(BUILD)/mutants
@@ -33,6 +35,8 @@ $(MUTANT_DIR)/%.result: $(MUTANT_TABLE) FORCE
 	    $(call SIM_CMD,dv/unit/$$unit/files.f,tb_$$unit,1,) > run.log 2>&1 ;; \
 	  top:*) name=$${test#top:}; \
 	    $(call SIM_CMD,dv/tb/files.f,tb_cluster,1,+TEST=$$name) > run.log 2>&1 ;; \
+	  dsp:*) name=$${test#dsp:}; \
+	    $(call SIM_CMD,dv/dispatch/files.f,tb_dispatch,1,+TEST=$$name +SEED=1) > run.log 2>&1 ;; \
 	esac; \
 	status=$$?; cd - > /dev/null; \
 	if [ $$status -ne 0 ] && grep -q '$(SIM_RUNTIME_MARK)' $(MUTANT_DIR)/$*/run.log; then \
