@@ -134,10 +134,11 @@ module sau_drain
     sau_rel_cand_t [NumBanks-1:0]            cand_q;
     logic          [NumBanks-1:0]            stale_q;
     logic          [   Depth-1:0]            pop_hit_q;
+    logic          [   Depth-1:0]            drop_hit_q;
     logic                                    accept_q;
     logic                                    drain_q;
 
-    // State as of this cycle, with last cycle's pop applied
+    // State as of this cycle, with last cycle's pop and drop applied
     logic          [   Depth-1:0]            valid_now;
     logic          [   Depth-1:0]            covered_now;
     logic          [   Depth-1:0]            done_now;
@@ -151,9 +152,9 @@ module sau_drain
     sau_rel_cand_t [NumBanks-1:0]            cand_d;
     logic                                    drain_d;
 
-    assign valid_now   = valid_q & ~pop_hit_q;
-    assign covered_now = covered_q & ~pop_hit_q;
-    assign done_now    = done_q & ~pop_hit_q;
+    assign valid_now   = valid_q & ~(pop_hit_q | drop_hit_q);
+    assign covered_now = covered_q & ~(pop_hit_q | drop_hit_q);
+    assign done_now    = done_q & ~(pop_hit_q | drop_hit_q);
 
     // ------------------------------------------------------------------------
     // Push
@@ -246,13 +247,14 @@ module sau_drain
     // Entry update
     // ------------------------------------------------------------------------
     // A rise covers every entry present now, and an acknowledgment completes
-    // every covered one. This cycle's pop is left out here and applied
-    // through pop_hit_q. A push only writes a slot that is empty now, so a
-    // written slot starts neither covered nor done without looking at the
-    // push, which arrives late from the lock banks.
-    assign valid_d   = (valid_now & ~drop_hit) | write;
-    assign covered_d = (rise ? valid_now : covered_now) & ~drop_hit;
-    assign done_d    = (ack_taken ? covered_now : done_now) & ~drop_hit;
+    // every covered one. This cycle's pop and drop are left out here and
+    // applied through pop_hit_q and drop_hit_q, because both arrive late from
+    // the lock banks' decisions. A push only writes a slot that is empty now,
+    // so a written slot starts neither covered nor done without looking at
+    // the push.
+    assign valid_d   = valid_now | write;
+    assign covered_d = rise ? valid_now : covered_now;
+    assign done_d    = ack_taken ? covered_now : done_now;
 
     for (genvar i = 0; i < Depth; i++) begin : g_entry
       assign age_d[i] = !(valid_now[i] && done_now[i]) ? '0
@@ -294,27 +296,29 @@ module sau_drain
     // ------------------------------------------------------------------------
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q   <= '0;
-        covered_q <= '0;
-        done_q    <= '0;
-        age_q     <= '0;
-        older_q   <= '0;
-        cand_q    <= '0;
-        stale_q   <= '0;
-        pop_hit_q <= '0;
-        accept_q  <= 1'b0;
-        drain_q   <= 1'b0;
+        valid_q    <= '0;
+        covered_q  <= '0;
+        done_q     <= '0;
+        age_q      <= '0;
+        older_q    <= '0;
+        cand_q     <= '0;
+        stale_q    <= '0;
+        pop_hit_q  <= '0;
+        drop_hit_q <= '0;
+        accept_q   <= 1'b0;
+        drain_q    <= 1'b0;
       end else begin
-        valid_q   <= valid_d;
-        covered_q <= covered_d;
-        done_q    <= done_d;
-        age_q     <= age_d;
-        older_q   <= older_d;
-        cand_q    <= cand_d;
-        stale_q   <= pop_bank | drop_bank;
-        pop_hit_q <= pop_hit;
-        accept_q  <= rel_accept_i[r];
-        drain_q   <= drain_d;
+        valid_q    <= valid_d;
+        covered_q  <= covered_d;
+        done_q     <= done_d;
+        age_q      <= age_d;
+        older_q    <= older_d;
+        cand_q     <= cand_d;
+        stale_q    <= pop_bank | drop_bank;
+        pop_hit_q  <= pop_hit;
+        drop_hit_q <= drop_hit;
+        accept_q   <= rel_accept_i[r];
+        drain_q    <= drain_d;
       end
     end
 
