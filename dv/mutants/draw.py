@@ -36,6 +36,8 @@ CONTROL_WORDS = re.compile(
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|"
                   r"input|output|logic|typedef|assert|assume|cover|\$|end\b|"
                   r"begin\b|else\s*$|\)|\(|for\b|generate|genvar)")
+# Elaboration-time checks of the configuration stop the build when mutated
+ELABORATION_CHECK = re.compile(r"begin\s*:\s*g_bad")
 
 
 def candidates(path):
@@ -45,7 +47,7 @@ def candidates(path):
         stripped = text.strip()
         if stripped == "// Assertions":
             in_assert = True
-        if in_assert or not stripped or SKIP.match(stripped):
+        if in_assert or not stripped or SKIP.match(stripped) or ELABORATION_CHECK.search(stripped):
             continue
         for pattern, repl in OPERATORS:
             code = stripped.split("//")[0]
