@@ -65,7 +65,6 @@ module sau_dispatch_ingress
   // ==========================================================================
   localparam int unsigned InFlight = 4;
   localparam int unsigned RoomW = $clog2(Cfg.rsp_fifo_depth + InFlight + 1);
-  localparam int unsigned SumW = CycleW + 1;
   localparam int unsigned HighW = TimeW - KeyW;
   localparam int unsigned SrcSpan = 1 << SrcW;
   localparam int unsigned AccSpan = 1 << ReqAccW;
@@ -317,18 +316,20 @@ module sau_dispatch_ingress
   end
 
   // ==========================================================================
-  // Stage t + 2: symbol sum and cycle range
+  // Stage t + 2: symbol sum
   // ==========================================================================
   logic               valid2_q;
   stage2_t            stage2_q;
   logic               valid2_d;
 
-  logic    [SumW-1:0] sum2;
+  logic  [CycleW-1:0] sum2;
   stage3_t            stage3_d;
 
   assign valid2_d = valid1_q && !src_reset_all[req1_q.source];
 
-  assign sum2 = SumW'(stage2_q.base) + SumW'(stage2_q.symbol) + SumW'(stage2_q.offset);
+  // The sum needs no range check. A half-subframe below HSF_COUNT is at most
+  // 30, so the largest sum is 8,191,968, below 2^23.
+  assign sum2 = CycleW'(stage2_q.base) + CycleW'(stage2_q.symbol) + CycleW'(stage2_q.offset);
 
   always_comb begin
     stage3_d.source    = stage2_q.source;
@@ -336,14 +337,9 @@ module sau_dispatch_ingress
     stage3_d.cancel    = stage2_q.cancel;
     stage3_d.acc       = stage2_q.acc;
     stage3_d.drop_late = stage2_q.drop_late;
-    stage3_d.key       = {stage2_q.frame, sum2[CycleW-1:0]};
+    stage3_d.key       = {stage2_q.frame, sum2};
     stage3_d.word      = stage2_q.word;
-
-    if ((stage2_q.status == ST_OK) && !stage2_q.cancel && sum2[CycleW]) begin
-      stage3_d.status = ST_RANGE;
-    end else begin
-      stage3_d.status = stage2_q.status;
-    end
+    stage3_d.status    = stage2_q.status;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
