@@ -1,5 +1,9 @@
 # Siwa-SAU
 
+This repository holds two blocks of a cluster of 16 DSP cores and 4
+accelerators: the synchronization unit (release 1.0) and its companion, the
+job dispatcher (section below).
+
 Siwa-SAU is a synchronization and far-atomics unit for a cluster of 16 DSP
 cores and 4 accelerators. It holds 256 ticket locks with a now-serving
 broadcast, 32 KiB of banked memory for 32- and 64-bit far atomics, timed
@@ -57,9 +61,9 @@ This is release 1.0 of the block.
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the cluster and fabric builds |
+| `make lint` | Verilator `-Wall` and slang on the cluster and fabric builds and the job dispatcher |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
-| `make test` | unit, model and top-level tests (cluster, fabric, layout size) in the simulator of record and in Verilator |
+| `make test` | unit, model and top-level tests (cluster, fabric, layout size, job dispatcher) in the simulator of record and in Verilator |
 | `make coverage` | line, branch and functional coverage of the Verilator runs of `make test` |
 | `make formal` | SymbiYosys proofs of the lock invariants |
 | `make mutants` | the planted test bugs of dv/mutants/mutants.tsv against their tests |
@@ -106,10 +110,68 @@ ingress 106,503, lock banks 61,474, memory lanes 28,514, drain 25,664,
 response 22,381, waiter 6,544, registers 3,697, time base 678, top-level
 glue 289. The fabric interface alone is 317,452 cells.
 
+## Job dispatcher
+
+The job dispatcher (`sau_dispatch`) starts jobs on the 4 accelerators at
+times given in cycles or in NR symbols. Cores submit jobs over one request
+channel. Each job waits in a time-ordered queue of its accelerator and is
+offered to it exactly 2 cycles after it becomes due. It counts the
+synchronization unit's time base (`time_i`, driven by the unit's `time_o`).
+Its specification is doc/dispatch_interface.rst, and its unit structure
+doc/dispatch_units.rst.
+
+```
+  request channel (32 sources)                 time_i          APB
+        |                                         |             |
+  +-----v-----------------------------------+     |      +------v--------+
+  | sau_dispatch_ingress: checks, symbol    |<----+      | sau_dispatch_ |
+  | conversion, lead check, job slot pool   |<-----------| regs          |
+  +--+-----------------+-------------+------+     |      +------^--------+
+     | probe, execute  | job words   | responses  |             |
+  +--v-----------------v--+          |       +----v-----------+ |
+  | 4 x sau_dispatch_     |  ends    |       | sau_dispatch_  |-+--> irq_o
+  | launch, each with its |----------+------>| monitor: step  |
+  | sau_dispatch_queue    |  events  |       | fault, events, |
+  +--+--------------------+----------+------>| counters       |
+     | start offers, dones           |       +-------+--------+
+     |                          +----v-------------+ | fault
+  4 accelerators                | sau_dispatch_resp|<+
+                                | FIFO, end msgs   |
+                                +----+-------------+
+                                     |
+                               response channel
+```
+
+| Feature | State |
+| --- | --- |
+| Top `sau_dispatch` with its final ports, one configuration struct (`sau_dispatch_cfg_t`) | built, tested at the top |
+| Submit checks in order, absolute and symbol start forms, lead and window check, 64-bit start time | built, tested at the top |
+| Job slot pool with 8-bit generations, cancel by handle | built, tested at the top |
+| Four 32-deep queues: two-stage insertion, sticky due marks, offer at due + 2, back-to-back starts, drop with grace, kill sweep | built, tested at the top and in the queue's own testbench |
+| Running jobs, dones, accelerator reset, end messages with lateness | built, tested at the top |
+| Response FIFO with credit-based ready, round robin between responses and end messages, source-reset discard | built, tested at the top |
+| Time-step fault, event FIFO, lost-event count, per-accelerator counters, interrupt | built, tested at the top |
+| APB registers, symbol table, C register header (`include/sau_dispatch_regs.h`) | built, tested at the top |
+| Coverage points, formal proofs, synthesis, layout | not built yet (known issues) |
+
+The figures below were measured by the top-level tests of `make test`, each
+from the test's own keys and times and checked against the specification.
+The reference model checks every output in every cycle besides.
+
+| Figure | Requirement | Measured | Make target |
+| --- | --- | --- | --- |
+| Offer after the due cycle, 4 accelerators | exactly 2 cycles | 2 cycles | `make test` (`dsp_smoke`) |
+| Starts of jobs with equal keys | one per cycle per accelerator | one per cycle | `make test` (`dsp_equal_keys`) |
+| Requests sustained on the channel while slots are free | one per cycle | 256 transfers in 256 cycles | `make test` (`dsp_throughput`) |
+| Response latency from the channel transfer | 5 cycles, fixed | 5 cycles (minimum and maximum) | `make test` (`dsp_throughput`) |
+| End message after its done, idle channel | pending within 2 cycles | pending at done + 2, on the channel at done + 3 | `make test` (`dsp_smoke`) |
+
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
+| The job dispatcher has no covergroups, formal proofs, synthesis, timing or layout yet | it was built whole and tested first; these close it next |
+| Mutant D08 of the job dispatcher's table (a queue generate bound) is not yet proved equivalent | its select bit is the constant zero shifted in past the last entry; the formal front end reads the mutated copy only with its out-of-range warning lowered, and the proof has not finished |
 | Two path groups of the cluster build keep less than the 100 ps margin: the drain's covered and done flags from the lock banks' release and force-advance decisions (+7.7 ps at the bare period), and the memory lane's one-cycle forwarding loop (+77.1 ps) | two RTL attempts each (drain: one-hot completion pop with registered offers, then flags formed without the late push; lane: prefix adder, then tree compares); the figures move by up to 100 ps between synthesis runs of unchanged units, and synthesis's layout estimate meets the clock |
 | The fabric build is not laid out | the layout size is a cluster configuration; the fabric interface alone is 317,452 cells and needs its own reduced configuration |
 | The layout size has 2 requesters and 8 locks, fewer than the 4 and 16 first planned | at 4 requesters and 16 locks the block synthesizes to 55,931 cells, above the 40,000 at which a block is laid out reduced |
