@@ -24,7 +24,7 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 export MACRO_PLACE_HALO    = 2 2
-export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)macro_placement.tcl
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)macro_array.tcl
 
 # ============================================================================
 # Corners

@@ -10,8 +10,6 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CELL_LIMIT = 40000
-MACROS = 2
 
 INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 KEYWORDS = {"module", "input", "output", "inout", "wire", "assign", "reg"}
@@ -22,6 +20,8 @@ RESET = re.compile(r"^reset (\S+)\s+(recovery|removal)\s+worst\s+(\S+)\s+endpoin
 NETS = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
 MACRO_LINE = re.compile(r"^macros (\d+)$")
 AREA = re.compile(r"^area cells (\S+)$")
+WALL = re.compile(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)$")
+PEAK = re.compile(r"^\s*Maximum resident set size \(kbytes\): (\d+)$")
 
 
 class ReportError(Exception):
@@ -82,6 +82,21 @@ def read_signoff(path):
     return slack, reset, nets, macros, area
 
 
+def read_usage(path):
+    wall = peak = None
+    for line in read_text(path).splitlines():
+        if match := WALL.match(line):
+            seconds = 0.0
+            for part in match.group(1).split(":"):
+                seconds = seconds * 60 + float(part)
+            wall = seconds
+        elif match := PEAK.match(line):
+            peak = int(match.group(1))
+    if wall is None or peak is None:
+        raise ReportError(f"{path}: no wall time or peak memory")
+    return wall, peak
+
+
 def read_metric(path, key):
     try:
         metrics = json.loads(read_text(path))
@@ -102,8 +117,13 @@ def collect(args):
     cells = count_cells(results / "1_2_yosys.v")
 
     # Each row: figure, measured value, target text, pass
-    rows = [
-        ("cells, synthesized netlist", cells, f"under {CELL_LIMIT}", cells < CELL_LIMIT),
+    # A cell limit of zero sets no target.
+    if args.cell_limit:
+        rows = [("cells, synthesized netlist", cells, f"under {args.cell_limit}",
+                 cells < args.cell_limit)]
+    else:
+        rows = [("cells, synthesized netlist", cells, "", True)]
+    rows += [
         ("signal nets", nets[0], "", True),
         ("routed nets", nets[1], f"all {nets[0]}", nets[1] == nets[0]),
         ("unrouted nets", nets[2], "0", nets[2] == 0),
@@ -119,7 +139,11 @@ def collect(args):
             worst = reset[(corner, side)]
             rows.append((f"rst_ni {side} slack {corner} (ps)", worst, "0 or more", worst >= 0))
     rows.append(("cell area (um2)", area, "", True))
-    rows.append(("macros", macros, f"{MACROS}", macros == MACROS))
+    rows.append(("macros", macros, f"{args.macros}", macros == args.macros))
+    if args.usage:
+        wall, peak = read_usage(Path(args.usage))
+        rows.append(("layout wall time (s)", wall, "", True))
+        rows.append(("layout peak memory (MiB)", peak // 1024, "", True))
     return rows
 
 
@@ -129,6 +153,9 @@ def main():
     parser.add_argument("--logs", required=True)
     parser.add_argument("--results", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--macros", type=int, required=True)
+    parser.add_argument("--cell-limit", type=int, default=0)
+    parser.add_argument("--usage")
     args = parser.parse_args()
 
     try:

@@ -1,0 +1,1 @@
+-f rtl/sau_cluster.f
