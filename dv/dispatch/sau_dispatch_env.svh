@@ -16,6 +16,7 @@ class sau_dsp_env;
   sau_dsp_apb                          apb;
   sau_dsp_rsp_ready                    rsp_ready;
   sau_dsp_resets                       resets;
+  sau_dsp_coverage                     cov;
 
   longint                              cycle                  = NoCycle;
   longint                              max_cycles             = 200000;
@@ -57,6 +58,7 @@ class sau_dsp_env;
       master.sources[s] = sources[s];
     end
     for (int a = 0; a < NumAcc; a++) accs[a] = new(a, sh);
+    cov = new(this);
     last_in.src_rst_n = '1;
     last_in.acc_rst_n = '1;
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
@@ -153,6 +155,7 @@ class sau_dsp_env;
     for (int a = 0; a < NumAcc; a++)
       acc_reset[a] = rst_n && (is_r || last_in.acc_rst_n[a] !== 1'b1);
 
+    cov.sample(cycle, rst_n, in, out);
     sb.compare(cycle, sh.r_cycle, rst_n, in, out);
     if (trace) print_trace(cycle, rst_n, in, out);
     if (rst_n) observe(cycle, in, out);

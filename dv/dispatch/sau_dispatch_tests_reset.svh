@@ -601,6 +601,6 @@ function automatic sau_dsp_test create_test(string name, sau_dsp_env env);
       test_dsp_random t = new(env, MIX_WINDOW);
       return t;
     end
-    default: return null;
+    default: return create_cover_test(name, env);
   endcase
 endfunction
