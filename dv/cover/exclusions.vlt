@@ -37,3 +37,8 @@ coverage_off -file "*rtl/sau_regs.sv" -lines 151
 // The lock field of CMD is eight bits and there are 256 locks, so no command
 // names a lock out of range in the cluster and fabric builds.
 coverage_off -file "*rtl/sau_regs.sv" -lines 414-415
+
+// Accelerator range of a per-accelerator register in the dispatcher
+// The accelerator field of the address is two bits and the full build has
+// four accelerators, so every such address is in range.
+coverage_off -file "*rtl/sau_dispatch_regs.sv" -lines 172
