@@ -165,13 +165,13 @@ The reference model checks every output in every cycle besides.
 | Requests sustained on the channel while slots are free | one per cycle | 256 transfers in 256 cycles | `make test` (`dsp_throughput`) |
 | Response latency from the channel transfer | 5 cycles, fixed | 5 cycles (minimum and maximum) | `make test` (`dsp_throughput`) |
 | End message after its done, idle channel | pending within 2 cycles | pending at done + 2, on the channel at done + 3 | `make test` (`dsp_smoke`) |
+| Planted test bugs caught, the dispatcher's own table | 30, at most 2 waived | 28 caught, 2 proved equivalent (D08, D29) | `make mutants` |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
 | The job dispatcher has no covergroups, formal proofs, synthesis, timing or layout yet | it was built whole and tested first; these close it next |
-| Mutant D08 of the job dispatcher's table (a queue generate bound) is not yet proved equivalent | its select bit is the constant zero shifted in past the last entry; the formal front end reads the mutated copy only with its out-of-range warning lowered, and the proof has not finished |
 | Two path groups of the cluster build keep less than the 100 ps margin: the drain's covered and done flags from the lock banks' release and force-advance decisions (+7.7 ps at the bare period), and the memory lane's one-cycle forwarding loop (+77.1 ps) | two RTL attempts each (drain: one-hot completion pop with registered offers, then flags formed without the late push; lane: prefix adder, then tree compares); the figures move by up to 100 ps between synthesis runs of unchanged units, and synthesis's layout estimate meets the clock |
 | The fabric build is not laid out | the layout size is a cluster configuration; the fabric interface alone is 317,452 cells and needs its own reduced configuration |
 | The layout size has 2 requesters and 8 locks, fewer than the 4 and 16 first planned | at 4 requesters and 16 locks the block synthesizes to 55,931 cells, above the 40,000 at which a block is laid out reduced |
