@@ -164,6 +164,7 @@ module sau_dispatch
     .req_valid_i     (req_valid_i),
     .req_ready_o     (req_ready_o),
     .req_i           (req_i),
+    .time_now_key_i  (time_i[KeyW-1:0]),
     .time_q_i        (time_q),
     .src_reset_i     (src_reset),
     .acc_enable_i    (acc_enable),
@@ -280,6 +281,7 @@ module sau_dispatch
   ) u_monitor (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .time_i        (time_i),
     .time_q_i      (time_q),
     .mon_i         (mon),
     .event_pop_i   (event_pop),

@@ -27,6 +27,7 @@ module sau_dispatch_ingress
   input  req_t req_i,
 
   // Shared state
+  input logic [  KeyW-1:0] time_now_key_i,
   input logic [ TimeW-1:0] time_q_i,
   input logic [NumSrc-1:0] src_reset_i,
 
@@ -95,8 +96,35 @@ module sau_dispatch_ingress
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function automatic logic [Jobs-1:0] lowest_one(logic [Jobs-1:0] bits);
-    return bits & (~bits + Jobs'(1));
+  // Sum with a parallel-prefix carry of log depth, for the sums of the
+  // symbol product and the lead, where a ripple carry would not fit its stage
+  function automatic logic [KeyW:0] prefix_sum(logic [KeyW:0] a, logic [KeyW:0] b, logic carry_in);
+    logic [KeyW:0] generate_bits;
+    logic [KeyW:0] propagate_bits;
+    logic [KeyW:0] carry;
+
+    generate_bits    = a & b;
+    propagate_bits   = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    carry            = generate_bits;
+    for (int unsigned shift = 1; shift <= KeyW; shift = shift * 2) begin
+      for (int i = KeyW; i >= int'(shift); i--) begin
+        carry[i]          = carry[i] | (propagate_bits[i] & carry[i-shift]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-shift];
+      end
+    end
+    return (a ^ b) ^ {carry[KeyW-1:0], carry_in};
+  endfunction
+
+  // Bit i is set when any bit below i is set, as a prefix OR of log depth
+  function automatic logic [2*Jobs-1:0] any_below(logic [2*Jobs-1:0] bits);
+    logic [2*Jobs-1:0] below;
+
+    below = bits << 1;
+    for (int unsigned shift = 1; shift < 2 * Jobs; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return below;
   endfunction
 
   function automatic logic [SlotW-1:0] slot_index(logic [Jobs-1:0] onehot);
@@ -160,6 +188,7 @@ module sau_dispatch_ingress
     logic [AccW-1:0]      acc;
     logic                 drop_late;
     logic [KeyW-1:0]      key;
+    logic [KeyW:0]        lead;
     logic [WordW-1:0]     word;
   } stage3_t;
 
@@ -178,20 +207,21 @@ module sau_dispatch_ingress
   // ==========================================================================
   // Job slot pool state
   // ==========================================================================
-  logic [  NumAcc-1:0][ Jobs-1:0] live_q;
-  logic [  NumAcc-1:0][ Jobs-1:0] used_q;
-  logic [  NumAcc-1:0][SlotW-1:0] pointer_q;
-  logic [    GenW-1:0]            gen_q     [NumAcc][Jobs];
-  logic [    SrcW-1:0]            src_q     [NumAcc][Jobs];
-  logic [    TagW-1:0]            tag_q     [NumAcc][Jobs];
+  logic [  NumAcc-1:0][Jobs-1:0] live_q;
+  logic [  NumAcc-1:0][Jobs-1:0] used_q;
+  logic [  NumAcc-1:0][Jobs-1:0] upper_q;
+  logic [    GenW-1:0]           gen_q     [NumAcc][Jobs];
+  logic [    GenW-1:0]           gen_next  [NumAcc][Jobs];
+  logic [    SrcW-1:0]           src_q     [NumAcc][Jobs];
+  logic [    TagW-1:0]           tag_q     [NumAcc][Jobs];
 
   // ==========================================================================
   // Request channel
   // ==========================================================================
-  logic                           ready_q;
-  logic [InFlight-1:0]            taken_q;
-  logic [   RoomW-1:0]            committed;
-  logic                           taken;
+  logic                          ready_q;
+  logic [InFlight-1:0]           taken_q;
+  logic [   RoomW-1:0]           committed;
+  logic                          taken;
 
   // Every transfer of the last four cycles holds a FIFO entry until its
   // response is written, whether or not it will be answered.
@@ -263,8 +293,34 @@ module sau_dispatch_ingress
     end
   end
 
-  // Five by eighteen bits, so the product always fits the cycle field
-  assign product1 = CycleW'(sym1.hsf * hsf_cycles_i);
+  // Five by eighteen bits, so the product always fits the cycle field. One
+  // shifted copy of HSF_CYCLES for each bit of h is reduced in carry-save
+  // form, and the prefix adder adds the two rows left.
+  logic [KeyW:0] product_row    [HsfW];
+  logic [KeyW:0] product_sum;
+  logic [KeyW:0] product_carry;
+  logic [KeyW:0] product_next;
+  logic [KeyW:0] product_wide;
+  logic          unused_product;
+
+  always_comb begin
+    for (int unsigned b = 0; b < HsfW; b++) begin
+      product_row[b] = sym1.hsf[b] ? (KeyW + 1)'(hsf_cycles_i) << b : '0;
+    end
+
+    product_sum   = product_row[0];
+    product_carry = '0;
+    for (int unsigned b = 1; b < HsfW; b++) begin
+      product_next = product_sum ^ product_carry ^ product_row[b];
+      product_carry = ((product_sum & product_carry) | (product_sum & product_row[b])
+          | (product_carry & product_row[b])) << 1;
+      product_sum = product_next;
+    end
+  end
+
+  assign product_wide   = prefix_sum(product_sum, product_carry, 1'b0);
+  assign product1       = product_wide[CycleW-1:0];
+  assign unused_product = ^product_wide[KeyW:CycleW];
 
   always_comb begin
     stage2_d.source    = req1_q.source;
@@ -318,18 +374,55 @@ module sau_dispatch_ingress
   // ==========================================================================
   // Stage t + 2: symbol sum
   // ==========================================================================
-  logic               valid2_q;
-  stage2_t            stage2_q;
-  logic               valid2_d;
+  logic                 valid2_q;
+  stage2_t              stage2_q;
+  logic                 valid2_d;
 
-  logic  [CycleW-1:0] sum2;
-  stage3_t            stage3_d;
+  logic    [CycleW-1:0] sum2;
+  stage3_t              stage3_d;
 
   assign valid2_d = valid1_q && !src_reset_all[req1_q.source];
 
   // The sum needs no range check. A half-subframe below HSF_COUNT is at most
   // 30, so the largest sum is 8,191,968, below 2^23.
   assign sum2 = CycleW'(stage2_q.base) + CycleW'(stage2_q.symbol) + CycleW'(stage2_q.offset);
+
+  // Lead against T(t + 2), which the time input carries in this cycle. The
+  // key's terms and the complement of the time are reduced to two rows in
+  // carry-save form and added by a prefix adder. The terms never carry out of
+  // the cycle field, as above, so the rows sum to the key less the time.
+  logic [KeyW:0] lead_term_key;
+  logic [KeyW:0] lead_term_symbol;
+  logic [KeyW:0] lead_term_offset;
+  logic [KeyW:0] lead_term_time;
+  logic [KeyW:0] lead_half_sum;
+  logic [KeyW:0] lead_half_carry;
+  logic [KeyW:0] lead_sum;
+  logic [KeyW:0] lead_carry;
+  logic [KeyW:0] lead2;
+
+  assign lead_term_key = {1'b0, stage2_q.frame, stage2_q.base};
+  assign lead_term_symbol = (KeyW + 1)'(stage2_q.symbol);
+  assign lead_term_offset = (KeyW + 1)'(stage2_q.offset);
+  assign lead_term_time = ~{1'b0, time_now_key_i};
+
+  assign lead_half_sum = lead_term_key ^ lead_term_symbol ^ lead_term_offset;
+  assign lead_half_carry = {
+    (lead_term_key[KeyW-1:0] & lead_term_symbol[KeyW-1:0])
+        | (lead_term_key[KeyW-1:0] & lead_term_offset[KeyW-1:0])
+        | (lead_term_symbol[KeyW-1:0] & lead_term_offset[KeyW-1:0]),
+    1'b0
+  };
+
+  assign lead_sum = lead_half_sum ^ lead_half_carry ^ lead_term_time;
+  assign lead_carry = {
+    (lead_half_sum[KeyW-1:0] & lead_half_carry[KeyW-1:0])
+        | (lead_half_sum[KeyW-1:0] & lead_term_time[KeyW-1:0])
+        | (lead_half_carry[KeyW-1:0] & lead_term_time[KeyW-1:0]),
+    1'b0
+  };
+
+  assign lead2 = prefix_sum(lead_sum, lead_carry, 1'b1);
 
   always_comb begin
     stage3_d.source    = stage2_q.source;
@@ -338,6 +431,7 @@ module sau_dispatch_ingress
     stage3_d.acc       = stage2_q.acc;
     stage3_d.drop_late = stage2_q.drop_late;
     stage3_d.key       = {stage2_q.frame, sum2};
+    stage3_d.lead      = lead2;
     stage3_d.word      = stage2_q.word;
     stage3_d.status    = stage2_q.status;
   end
@@ -369,14 +463,19 @@ module sau_dispatch_ingress
   assign checked3 = valid3_q && !src_reset_all[stage3_q.source];
   assign probed3  = valid3_q && (stage3_q.status == ST_OK);
 
-  // Lead against T(t + 2)
+  // Lead against T(t + 2), formed in the stage before
   logic [  KeyW:0] lead_wide;
   logic [KeyW-1:0] lead;
   logic            lead_ok;
 
-  assign lead_wide = {1'b0, stage3_q.key} - {1'b0, time_q_i[KeyW-1:0]};
-  assign lead      = lead_wide[KeyW-1:0];
-  assign lead_ok   = !lead[WindowBit] && (lead >= MinLead);
+  assign lead_wide = stage3_q.lead;
+
+  // The low time bits reach this stage one cycle early, as above
+  logic unused_time_low;
+
+  assign unused_time_low = ^time_q_i[KeyW-1:0];
+  assign lead            = lead_wide[KeyW-1:0];
+  assign lead_ok         = !lead[WindowBit] && (lead >= MinLead);
 
   // Handle of a cancel against the slots live at the start of t + 3
   sau_dispatch_handle_t            handle3;
@@ -404,61 +503,73 @@ module sau_dispatch_ingress
 
   assign handle_ok = named_live && (named_gen == handle3.gen) && (named_src == stage3_q.source);
 
-  // First free slot at or after the pointer, cyclically
-  logic [ Jobs-1:0] pool_live;
-  logic [ Jobs-1:0] pool_used;
-  logic [SlotW-1:0] pool_pointer;
-  logic [ GenW-1:0] pool_gen     [Jobs];
-  logic [ Jobs-1:0] pool_free;
-  logic [ Jobs-1:0] upper_free;
-  logic [ Jobs-1:0] grant;
-  logic [SlotW-1:0] grant_slot;
-  logic [ GenW-1:0] grant_gen;
-  logic             grant_used;
-  logic [ GenW-1:0] new_gen;
-  logic [SlotW-1:0] next_pointer;
-  logic             candidate;
-  logic             accept;
+  // First free slot at or after the pointer, cyclically. The pointer is
+  // kept as the mask of the slots at or above it, and the free slots above
+  // it sit below the others in one vector, so a single pick of the lowest
+  // bit gives the round robin order.
+  logic [  Jobs-1:0] pool_live;
+  logic [  Jobs-1:0] pool_upper;
+  logic [  GenW-1:0] pool_gen    [Jobs];
+  logic [  Jobs-1:0] pool_free;
+  logic [2*Jobs-1:0] order;
+  logic [2*Jobs-1:0] first;
+  logic [  Jobs-1:0] grant;
+  logic [ SlotW-1:0] grant_slot;
+  logic [  GenW-1:0] new_gen;
+  logic [2*Jobs-1:0] grant_above;
+  logic [  Jobs-1:0] next_upper;
+  logic              candidate;
+  logic              accept;
+
+  // A slot keeps the generation of its last job, and its next job takes the
+  // following one. A slot never used starts at zero. The next generation of
+  // every slot is formed ahead of the pick.
+  always_comb begin
+    for (int unsigned a = 0; a < NumAcc; a++) begin
+      for (int unsigned s = 0; s < Jobs; s++) begin
+        gen_next[a][s] = gen_q[a][s] + GenW'(used_q[a][s]);
+      end
+    end
+  end
 
   always_comb begin
-    pool_live    = '0;
-    pool_used    = '0;
-    pool_pointer = '0;
+    pool_live  = '0;
+    pool_upper = '0;
     for (int unsigned s = 0; s < Jobs; s++) begin
       pool_gen[s] = '0;
     end
     for (int unsigned a = 0; a < NumAcc; a++) begin
       if (stage3_q.acc == AccW'(a)) begin
-        pool_live    = live_q[a];
-        pool_used    = used_q[a];
-        pool_pointer = pointer_q[a];
-        pool_gen     = gen_q[a];
+        pool_live  = live_q[a];
+        pool_upper = upper_q[a];
+        pool_gen   = gen_next[a];
       end
     end
   end
 
   always_comb begin
-    pool_free = ~pool_live;
-    for (int unsigned s = 0; s < Jobs; s++) begin
-      upper_free[s] = pool_free[s] && (SlotW'(s) >= pool_pointer);
-    end
-    grant      = (upper_free != '0) ? lowest_one(upper_free) : lowest_one(pool_free);
+    pool_free  = ~pool_live;
+    order      = {pool_free, pool_free & pool_upper};
+    first      = order & ~any_below(order);
+    grant      = first[Jobs-1:0] | first[2*Jobs-1:Jobs];
     grant_slot = slot_index(grant);
 
-    grant_gen  = '0;
-    grant_used = 1'b0;
+    new_gen    = '0;
     for (int unsigned s = 0; s < Jobs; s++) begin
       if (grant[s]) begin
-        grant_gen  = grant_gen | pool_gen[s];
-        grant_used = grant_used | pool_used[s];
+        new_gen = new_gen | pool_gen[s];
       end
     end
   end
 
-  // A slot keeps the generation of its last job, and its next job takes the
-  // following one. A slot never used starts at zero.
-  assign new_gen = grant_gen + GenW'(grant_used);
-  assign next_pointer = (grant_slot == SlotW'(Jobs - 1)) ? '0 : grant_slot + SlotW'(1);
+  // The pointer moves past the granted slot, and from the last slot back to
+  // slot zero, where every slot is at or above it.
+  assign grant_above = any_below({{Jobs{1'b0}}, grant});
+  assign next_upper  = grant[Jobs-1] ? '1 : grant_above[Jobs-1:0];
+
+  logic unused_grant_above;
+
+  assign unused_grant_above = ^grant_above[2*Jobs-1:Jobs];
 
   assign candidate = probed3 && !stage3_q.cancel && (pool_free != '0);
   assign accept = checked3 && !stage3_q.cancel && (stage3_q.status == ST_OK) && lead_ok
@@ -621,9 +732,9 @@ module sau_dispatch_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q    <= '0;
-      used_q    <= '0;
-      pointer_q <= '0;
+      live_q  <= '0;
+      used_q  <= '0;
+      upper_q <= '1;
       for (int unsigned a = 0; a < NumAcc; a++) begin
         for (int unsigned s = 0; s < Jobs; s++) begin
           gen_q[a][s] <= '0;
@@ -633,12 +744,12 @@ module sau_dispatch_ingress
       live_q <= live_d;
       for (int unsigned a = 0; a < NumAcc; a++) begin
         if (accept && (stage3_q.acc == AccW'(a))) begin
-          pointer_q[a] <= next_pointer;
+          upper_q[a] <= next_upper;
         end
         for (int unsigned s = 0; s < Jobs; s++) begin
           if (alloc[a][s]) begin
             used_q[a][s] <= 1'b1;
-            gen_q[a][s]  <= new_gen;
+            gen_q[a][s]  <= gen_next[a][s];
           end
         end
       end
@@ -734,7 +845,7 @@ module sau_dispatch_ingress
   logic [NumAcc-1:0] bad_alloc;
   logic [NumAcc-1:0] bad_free;
   logic [NumAcc-1:0] bad_count;
-  logic [NumAcc-1:0] bad_pointer;
+  logic [NumAcc-1:0] bad_upper;
   logic [NumAcc-1:0] bad_removed;
 
   always_comb begin
@@ -744,7 +855,7 @@ module sau_dispatch_ingress
           || ((free_i[a] & canceled[a]) != '0);
       bad_count[a] = (live_count_o[a] != shadow_count_q[a]) ||
           (32'(live_count_o[a]) != $countones(live_q[a]));
-      bad_pointer[a] = 32'(pointer_q[a]) >= Jobs;
+      bad_upper[a] = (upper_q[a] == '0) || ((upper_q[a] << 1) & ~upper_q[a]) != '0;
       bad_removed[a] = exec_removed_i[a]
           && !(exec_o.valid && exec_o.cancel && (exec_o.acc == AccW'(a)));
     end
@@ -779,8 +890,8 @@ module sau_dispatch_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) bad_count == '0)
   else $error("live count differs from the live bits: %b", $sampled(bad_count));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_pointer == '0)
-  else $error("allocation pointer out of range: %b", $sampled(bad_pointer));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bad_upper == '0)
+  else $error("allocation pointer mask not a run up to the last slot: %b", $sampled(bad_upper));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) bad_removed == '0)
   else $error("removal reported without a cancel executing: %b", $sampled(bad_removed));

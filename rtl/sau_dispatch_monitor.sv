@@ -20,6 +20,7 @@ module sau_dispatch_monitor
   /* verilator lint_on SYNCASYNCNET */
 
   // Time step
+  input  logic [TimeW-1:0] time_i,
   input  logic [TimeW-1:0] time_q_i,
   output logic             fault_o,
 
@@ -89,6 +90,27 @@ module sau_dispatch_monitor
     return below;
   endfunction
 
+  // Sum with a parallel-prefix carry of log depth, for operands that arrive
+  // late from a port
+  function automatic logic [TimeW:0] prefix_sum(logic [TimeW:0] a, logic [TimeW:0] b,
+                                                logic carry_in);
+    logic [TimeW:0] generate_bits;
+    logic [TimeW:0] propagate_bits;
+    logic [TimeW:0] carry;
+
+    generate_bits    = a & b;
+    propagate_bits   = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    carry            = generate_bits;
+    for (int unsigned shift = 1; shift <= TimeW; shift = shift * 2) begin
+      for (int i = TimeW; i >= int'(shift); i--) begin
+        carry[i]          = carry[i] | (propagate_bits[i] & carry[i-shift]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-shift];
+      end
+    end
+    return (a ^ b) ^ {carry[TimeW-1:0], carry_in};
+  endfunction
+
   // Summed as a tree of pairs, so the count does not ripple through every
   // event
   function automatic logic [LostNowW-1:0] count_ones(logic [NumEvents-1:0] bits);
@@ -107,29 +129,36 @@ module sau_dispatch_monitor
   // ==========================================================================
   // Time step compare
   // ==========================================================================
-  // The previous time has no reset: the compare is off until it holds
-  // T(R), two cycles after the reset.
-  logic [TimeW-1:0] time_prev_q;
-  logic [      1:0] armed_q;
-  logic [  TimeW:0] step;
-  logic             backward;
-  logic             forward;
+  // The compare of cycle c takes T(c - 1) against T(c - 2). It is made a
+  // cycle early on the time input and its register, and its result is
+  // registered, because the fault blocks every offer load of its cycle and
+  // has no time left for a 64-bit subtract. The compare is off until it
+  // holds the step from T(R), two cycles after the reset.
+  logic [    1:0] armed_q;
+  logic [TimeW:0] step;
+  logic           step_backward;
+  logic           step_forward;
+  logic           backward_step_q;
+  logic           forward_step_q;
+  logic           backward;
 
-  assign step     = {1'b0, time_q_i} - {1'b0, time_prev_q};
-  assign backward = step[TimeW];
-  assign forward  = !backward && (step[TimeW-1:WindowBit] != '0);
-  assign fault_o  = armed_q[1] && (backward || forward);
+  assign step          = prefix_sum({1'b0, time_i}, ~{1'b0, time_q_i}, 1'b1);
+  assign step_backward = step[TimeW];
+  assign step_forward  = !step_backward && (step[TimeW-1:WindowBit] != '0);
+
+  assign backward      = backward_step_q;
+  assign fault_o       = armed_q[1] && (backward_step_q || forward_step_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q <= '0;
+      armed_q         <= '0;
+      backward_step_q <= 1'b0;
+      forward_step_q  <= 1'b0;
     end else begin
-      armed_q <= {armed_q[0], 1'b1};
+      armed_q         <= {armed_q[0], 1'b1};
+      backward_step_q <= step_backward;
+      forward_step_q  <= step_forward;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    time_prev_q <= time_q_i;
   end
 
   // Fault of the previous cycle, logged with the events of that cycle
@@ -208,6 +237,7 @@ module sau_dispatch_monitor
   logic                [    NumEvents-1:0] first;
   logic                                    room;
   logic                                    event_write;
+  logic                [     LostNowW-1:0] event_count;
   logic                [     LostNowW-1:0] lost_now;
   sau_dispatch_event_t                     written;
   logic                [NumEventKinds-1:0] written_kind;
@@ -218,8 +248,9 @@ module sau_dispatch_monitor
   assign event_pop   = event_pop_i && (count_q != '0);
   assign room        = (count_q != FullLevel) || event_pop;
   assign first       = event_valid & ~any_below(event_valid);
+  assign event_count = count_ones(event_valid);
   assign event_write = room && (event_valid != '0);
-  assign lost_now    = count_ones(event_valid) - LostNowW'(event_write);
+  assign lost_now    = event_count - LostNowW'(event_write);
 
   always_comb begin
     written = '0;
@@ -270,31 +301,61 @@ module sau_dispatch_monitor
   // Lost events
   // ==========================================================================
   // A clear keeps the events lost in its own cycle.
-  // The add is split above the width of one cycle's count, and the high part
-  // steps by one from the register on the low carry, to keep the late count
-  // off a 32-bit carry chain.
+  // The add is split above the width of one cycle's count. A carry out of
+  // the low part is held for a cycle before the high part takes it, and the
+  // count is read through a select of the high part and its increment, which
+  // are both registers. The late write decision of an APB pop thus reaches
+  // only the low part and one carry flop, never a carry chain.
   localparam int unsigned HighW = CountW - LostNowW;
 
-  logic [CountW-1:0] lost_q;
-  logic [LostNowW:0] lost_low_sum;
-  logic [ HighW-1:0] lost_high;
+  logic [LostNowW-1:0] lost_low_q;
+  logic [   HighW-1:0] lost_high_q;
+  logic [   HighW-1:0] lost_up_q;
+  logic                lost_carry_q;
+  logic [  LostNowW:0] lost_low_all;
+  logic [  LostNowW:0] lost_low_less;
+  logic [   HighW-1:0] lost_high;
+  logic [   HighW-1:0] lost_up_next;
+  logic [LostNowW-1:0] lost_low_d;
+  logic                lost_carry;
+  logic [  CountW-1:0] lost_count;
 
-  assign lost_low_sum = {1'b0, lost_q[LostNowW-1:0]} + (LostNowW + 1)'(lost_now);
-  assign lost_high    = lost_q[CountW-1:LostNowW];
+  assign lost_low_all  = {1'b0, lost_low_q} + (LostNowW + 1)'(event_count);
+  assign lost_low_less = lost_low_all - (LostNowW + 1)'(1);
+  assign lost_high     = lost_carry_q ? lost_up_q : lost_high_q;
+  assign lost_up_next  = lost_carry_q ? lost_up_q + HighW'(1) : lost_up_q;
+  assign lost_count    = {lost_high, lost_low_q};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lost_q <= '0;
-    end else if (lost_clear_i) begin
-      lost_q <= CountW'(lost_now);
-    end else if (lost_low_sum[LostNowW]) begin
-      lost_q <= {lost_high + HighW'(1), lost_low_sum[LostNowW-1:0]};
+  always_comb begin
+    if (event_write) begin
+      lost_low_d = lost_low_less[LostNowW-1:0];
+      lost_carry = lost_low_less[LostNowW];
     end else begin
-      lost_q <= {lost_high, lost_low_sum[LostNowW-1:0]};
+      lost_low_d = lost_low_all[LostNowW-1:0];
+      lost_carry = lost_low_all[LostNowW];
     end
   end
 
-  assign lost_o = lost_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_low_q   <= '0;
+      lost_high_q  <= '0;
+      lost_up_q    <= HighW'(1);
+      lost_carry_q <= 1'b0;
+    end else if (lost_clear_i) begin
+      lost_low_q   <= lost_now;
+      lost_high_q  <= '0;
+      lost_up_q    <= HighW'(1);
+      lost_carry_q <= 1'b0;
+    end else begin
+      lost_low_q   <= lost_low_d;
+      lost_high_q  <= lost_high;
+      lost_up_q    <= lost_up_next;
+      lost_carry_q <= lost_carry;
+    end
+  end
+
+  assign lost_o = lost_count;
 
   // ==========================================================================
   // Interrupt and fault status
@@ -360,6 +421,11 @@ module sau_dispatch_monitor
   end
 
   // verilog_format: off
+  a_lost_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lost_up_q == lost_high_q + HighW'(1))
+  else $error("held increment of the lost count out of step");
+
   a_event_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     event_write |-> (count_q != FullLevel) || event_pop)

@@ -92,6 +92,62 @@ module sau_dispatch_queue
     logic named;
   } entry_t;
 
+  // Key k is at or before key j, as key_at_or_before of the package, with
+  // the borrow into the window bit reduced as a tree of generate and
+  // propagate pairs rather than rippled
+  function automatic logic at_or_before(logic [KeyW-1:0] k, logic [KeyW-1:0] j);
+    logic [KeyW-1:0] k_inverted;
+    logic            group_generate [WindowBit];
+    logic            group_propagate[WindowBit];
+    logic            window_bit;
+
+    k_inverted = ~k;
+    for (int unsigned b = 0; b < WindowBit; b++) begin
+      group_generate[b]  = j[b] & k_inverted[b];
+      group_propagate[b] = j[b] ^ k_inverted[b];
+    end
+
+    // The subtract's carry in of one enters at bit 0
+    group_generate[0] = group_generate[0] | group_propagate[0];
+
+    for (int unsigned span = 1; span < WindowBit; span = span * 2) begin
+      for (int unsigned b = 0; b + span < WindowBit; b = b + 2 * span) begin
+        group_generate[b]  = group_generate[b+span] | (group_propagate[b+span] & group_generate[b]);
+        group_propagate[b] = group_propagate[b+span] & group_propagate[b];
+      end
+    end
+
+    window_bit = j[WindowBit] ^ k_inverted[WindowBit] ^ group_generate[0];
+    return !window_bit;
+  endfunction
+
+  // A wait is past the grace when it exceeds the grace by two or more.
+  // The wait, the complement of the grace and a row of ones are reduced in
+  // carry-save form, and the carry out of their sum is the answer, taken as
+  // a tree of generate and propagate pairs. No increment of the grace and
+  // no ripple stands ahead of the offer load.
+  function automatic logic past_grace_of(logic [WaitW-1:0] waited, logic [WaitW-1:0] grace);
+    logic [WaitW:0] half_sum;
+    logic [WaitW:0] half_carry;
+    logic           group_generate [WaitW+1];
+    logic           group_propagate[WaitW+1];
+
+    half_sum   = {1'b0, waited ^ grace};
+    half_carry = {waited | ~grace, 1'b0};
+    for (int unsigned b = 0; b <= WaitW; b++) begin
+      group_generate[b]  = half_sum[b] & half_carry[b];
+      group_propagate[b] = half_sum[b] ^ half_carry[b];
+    end
+
+    for (int unsigned span = 1; span <= WaitW; span = span * 2) begin
+      for (int unsigned b = 0; b + span <= WaitW; b = b + 2 * span) begin
+        group_generate[b]  = group_generate[b+span] | (group_propagate[b+span] & group_generate[b]);
+        group_propagate[b] = group_propagate[b+span] & group_propagate[b];
+      end
+    end
+    return group_generate[0];
+  endfunction
+
   // Bit i is set when any of bits 0 to i is set, in log2(Jobs) levels
   function automatic logic [Jobs-1:0] prefix_or(logic [Jobs-1:0] bits);
     logic [Jobs-1:0] result;
@@ -160,9 +216,9 @@ module sau_dispatch_queue
   logic [Jobs-1:0] src_reset;
 
   for (genvar i = 0; i < Jobs; i++) begin : g_compare
-    assign passed[i]    = key_at_or_before(job_q[i].key, time_key_i);
+    assign passed[i]    = at_or_before(job_q[i].key, time_key_i);
     assign due_now[i]   = valid_q[i] && (due_q[i] || passed[i]);
-    assign ahead[i]     = key_at_or_before(job_q[i].key, probe_i.key);
+    assign ahead[i]     = at_or_before(job_q[i].key, probe_i.key);
     assign src_reset[i] = source_in_reset(src_reset_i, job_q[i].source);
   end
 
@@ -172,21 +228,18 @@ module sau_dispatch_queue
   // Only the two front entries can drop or load, so only they compare their
   // wait with the grace. A count of one, due by T(c - 1) alone, is never
   // past the grace.
-  logic [WaitW-1:0] grace_limit;
-  logic [      1:0] past_grace;
-  logic [      1:0] can_load;
-  logic             drop_head;
-  logic             kill_head;
-  logic             head_leaves;
-  logic             offer_free;
-  logic             load_any;
-  logic             load_head;
-  logic             load_next;
-
-  assign grace_limit = WaitW'(grace_i) + 1'b1;
+  logic [1:0] past_grace;
+  logic [1:0] can_load;
+  logic       drop_head;
+  logic       kill_head;
+  logic       head_leaves;
+  logic       offer_free;
+  logic       load_any;
+  logic       load_head;
+  logic       load_next;
 
   for (genvar k = 0; k < 2; k++) begin : g_front
-    assign past_grace[k] = due_q[k] && (job_q[k].waited > grace_limit);
+    assign past_grace[k] = due_q[k] && past_grace_of(job_q[k].waited, WaitW'(grace_i));
     assign can_load[k]   = due_now[k]
         && !killed_q[k]
         && !src_reset[k]
@@ -288,8 +341,8 @@ module sau_dispatch_queue
   assign land_two     = boundary & up_two;
   assign take_new     = {Jobs{insert}} & (land_zero | (land_one >> 1) | (land_two >> 2));
 
-  assign fresh_passed = key_at_or_before(exec_i.key, time_key_i);
-  assign fresh_ahead  = key_at_or_before(exec_i.key, probe_i.key);
+  assign fresh_passed = at_or_before(exec_i.key, time_key_i);
+  assign fresh_ahead  = at_or_before(exec_i.key, probe_i.key);
 
   always_comb begin
     fresh.job.key       = exec_i.key;
@@ -525,6 +578,28 @@ module sau_dispatch_queue
   endclocking
 
   default disable iff (!rst_ni);
+
+  // The tree compare agrees with the package's
+  assert property (fresh_passed == key_at_or_before(
+      exec_i.key, time_key_i
+  ) && fresh_ahead == key_at_or_before(
+      exec_i.key, probe_i.key
+  ))
+  else $error("tree key compare differs from the package compare");
+
+  logic [WaitW-1:0] grace_limit;
+  logic [      1:0] tree_past;
+  logic [      1:0] plain_past;
+
+  assign grace_limit = WaitW'(grace_i) + 1'b1;
+
+  for (genvar k = 0; k < 2; k++) begin : g_wait_check
+    assign tree_past[k]  = past_grace_of(job_q[k].waited, WaitW'(grace_i));
+    assign plain_past[k] = job_q[k].waited > grace_limit;
+  end
+
+  assert property (tree_past == plain_past)
+  else $error("grace compare differs from the plain compare");
 
   // Each bit flags one position
   logic [Jobs-1:0] bad_fill;
