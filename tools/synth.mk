@@ -8,18 +8,20 @@
 # ============================================================================
 # Build NAME has its top sau_NAME, its file list rtl/sau_NAME.f and its
 # constraints syn/sau_NAME.sdc, and writes into $(SYNTH_DIR)/NAME.
-SYNTH_BUILDS    ?= cluster fabric
+SYNTH_BUILDS    ?= cluster fabric dispatch
 SYNTH_DIR       ?= $(or $(BUILD),build)/synth
 SYNTH_THREADS   ?= $(shell nproc)
 
 # Kept as their own hierarchy, so slack and cell tables name them. A name
 # that the build does not hold stops the run, so the fabric interface is
-# kept in the fabric build only.
-SYNTH_UNITS        ?= sau_ingress sau_mem_lane sau_lock_bank sau_waiter \
-                      sau_drain sau_resp sau_timebase sau_doorbell sau_regs \
-                      sau_fairness
-SYNTH_UNITS_cluster =
-SYNTH_UNITS_fabric  = sau_fabric_if
+# kept in the fabric build only, and the dispatcher has a list of its own.
+SYNTH_UNITS         ?= sau_ingress sau_mem_lane sau_lock_bank sau_waiter \
+                       sau_drain sau_resp sau_timebase sau_doorbell sau_regs \
+                       sau_fairness
+SYNTH_UNITS_cluster  = $(SYNTH_UNITS)
+SYNTH_UNITS_fabric   = $(SYNTH_UNITS) sau_fabric_if
+SYNTH_UNITS_dispatch = sau_dispatch_ingress sau_dispatch_launch \
+                       sau_dispatch_resp sau_dispatch_monitor sau_dispatch_regs
 
 # ============================================================================
 # ASAP7 slow corner
@@ -75,7 +77,7 @@ $(SYNTH_TARGETS): synth-%:
 	  -threads  '$(SYNTH_THREADS)' \
 	  -libs     '$(SYNTH_LIBS)' \
 	  -dont_use '$(SYNTH_DONT_USE)' \
-	  -units    '$(SYNTH_UNITS) $(SYNTH_UNITS_$*)' \
+	  -units    '$(SYNTH_UNITS_$*)' \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1; \
 	status=$$?; \
 	echo "run time $$(( $$(date +%s) - start )) s" > $(SYNTH_DIR)/$*/run_time.rpt; \
@@ -91,7 +93,7 @@ $(SYNTH_TARGETS): synth-%:
 	@grep -q 'Endpoint' $(SYNTH_DIR)/$*/endpoints.rpt   || { echo "synth: sau_$* has no path list"; exit 1; }
 	@grep -q '^total '  $(SYNTH_DIR)/$*/units.rpt       || { echo "synth: sau_$* has no unit counts"; exit 1; }
 	@grep -q 'slack'    $(SYNTH_DIR)/$*/unit_paths.rpt  || { echo "synth: sau_$* has no unit paths"; exit 1; }
-	@for unit in $(SYNTH_UNITS) $(SYNTH_UNITS_$*); do \
+	@for unit in $(SYNTH_UNITS_$*); do \
 	  grep -q "^$$unit " $(SYNTH_DIR)/$*/units.rpt || { echo "synth: sau_$* has no cell count for $$unit"; exit 1; }; \
 	done
 	@{ \
