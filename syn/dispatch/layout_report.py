@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+# ============================================================================
+# layout_report.py
+# Dispatcher layout figures checked against their targets
+# ============================================================================
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+SLACK = re.compile(
+    r"^slack (\S+)\s+(setup|hold)\s+worst\s+(\S+)\s+total\s+(\S+)\s+"
+    r"failing\s+(\d+)\s+endpoints\s+(\d+)$")
+RESET = re.compile(r"^reset (\S+)\s+(recovery|removal)\s+worst\s+(\S+)\s+endpoints\s+(\d+)$")
+NETS = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
+CELLS = re.compile(r"^cells (\d+) area (\S+)$")
+WALL = re.compile(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)$")
+PEAK = re.compile(r"^\s*Maximum resident set size \(kbytes\): (\d+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text()
+
+
+# ============================================================================
+# Readers
+# ============================================================================
+def read_signoff(path):
+    slack, reset = {}, {}
+    nets = cells = None
+    for line in read_text(path).splitlines():
+        line = line.strip()
+        if not line:
+            continue
+        if match := SLACK.match(line):
+            slack[(match.group(1), match.group(2))] = (float(match.group(3)), float(match.group(4)))
+        elif match := RESET.match(line):
+            reset[(match.group(1), match.group(2))] = (float(match.group(3)), int(match.group(4)))
+        elif match := NETS.match(line):
+            nets = tuple(int(value) for value in match.groups())
+        elif match := CELLS.match(line):
+            cells = (int(match.group(1)), float(match.group(2)))
+        else:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+    for corner in CORNERS:
+        for side in ("setup", "hold"):
+            if (corner, side) not in slack:
+                raise ReportError(f"{path}: no {side} slack at corner {corner}")
+        for side in ("recovery", "removal"):
+            if (corner, side) not in reset:
+                raise ReportError(f"{path}: no reset {side} slack at corner {corner}")
+    if nets is None or cells is None:
+        raise ReportError(f"{path}: no net or cell line")
+    return slack, reset, nets, cells
+
+
+def read_drc(path):
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise ReportError(f"{path}: no {key}")
+    return int(metrics[key])
+
+
+def read_usage(path):
+    wall = peak = None
+    for line in read_text(path).splitlines():
+        if match := WALL.match(line):
+            wall = 0.0
+            for part in match.group(1).split(":"):
+                wall = wall * 60 + float(part)
+        elif match := PEAK.match(line):
+            peak = int(match.group(1))
+    if wall is None or peak is None:
+        raise ReportError(f"{path}: no wall time or peak memory")
+    return wall, peak
+
+
+# ============================================================================
+# Figures and targets
+# ============================================================================
+def collect(args):
+    slack, reset, nets, cells = read_signoff(Path(args.reports) / "6_dispatch_signoff.rpt")
+    drc = read_drc(Path(args.logs) / "5_2_route.json")
+
+    # Each row: figure, value, target text, pass. Rows without a target are
+    # shown only.
+    rows = [
+        ("cells placed", cells[0], "", True),
+        ("cell area (um2)", cells[1], "", True),
+        ("signal nets", nets[0], "", True),
+        ("routed nets", nets[1], f"all {nets[0]}", nets[1] == nets[0]),
+        ("router DRC violations", drc, "0", drc == 0),
+    ]
+    for corner in CORNERS:
+        worst, total = slack[(corner, "setup")]
+        rows.append((f"worst setup slack {corner} (ps)", worst, "0 or more", worst >= 0))
+        rows.append((f"setup TNS {corner} (ps)", total, "0", total == 0))
+        worst, _ = slack[(corner, "hold")]
+        rows.append((f"worst hold slack {corner} (ps)", worst, "0 or more", worst >= 0))
+        for side in ("recovery", "removal"):
+            worst, count = reset[(corner, side)]
+            rows.append((f"rst_ni {side} slack {corner} (ps)", worst, "0 or more", worst >= 0))
+            rows.append((f"rst_ni {side} endpoints {corner}", count, "1 or more", count > 0))
+    if args.usage:
+        wall, peak = read_usage(Path(args.usage))
+        rows.append(("layout wall time (s)", wall, "", True))
+        rows.append(("layout peak memory (MiB)", peak // 1024, "", True))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--reports", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--usage")
+    args = parser.parse_args()
+
+    try:
+        rows = collect(args)
+    except ReportError as error:
+        print(f"layout report: {error}")
+        return 1
+
+    lines = [f"{'figure':34} {'measured':>12}  {'target':12} result"]
+    for name, value, target, ok in rows:
+        shown = f"{value:.2f}" if isinstance(value, float) else str(value)
+        result = "" if not target else ("pass" if ok else "FAIL")
+        lines.append(f"{name:34} {shown:>12}  {target:12} {result}")
+    checked = sum(1 for _, _, target, _ in rows if target)
+    failed = sum(1 for _, _, target, ok in rows if target and not ok)
+    lines.append(f"{checked - failed} passed, {failed} failed")
+
+    text = "\n".join(lines) + "\n"
+    Path(args.out).write_text(text)
+    print(text, end="")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

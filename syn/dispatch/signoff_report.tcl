@@ -1,0 +1,94 @@
+# ============================================================================
+# signoff_report.tcl
+# Slack per corner, reset release and routed nets
+# ============================================================================
+
+set report_path $::env(REPORTS_DIR)/6_dispatch_signoff.rpt
+set channel     [open $report_path w]
+
+# Worst slack over every endpoint of one corner and one side, with the sum
+# and count of the failing ones. A side with no timed path is an error,
+# because a missing figure must never read as a pass.
+proc endpoint_slack {corner delay args} {
+  set ends [find_timing_paths -corner $corner -path_delay $delay \
+              -group_path_count 1000000 -endpoint_path_count 1 {*}$args]
+  if {[llength $ends] == 0} {
+    error "signoff_report.tcl: no $delay path at corner $corner $args"
+  }
+  set worst ""
+  set total 0.0
+  set failing 0
+  foreach end $ends {
+    set slack [get_property $end slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+    if {$slack < 0} {
+      set total [expr {$total + $slack}]
+      incr failing
+    }
+  }
+  return [list $worst $total $failing [llength $ends]]
+}
+
+# ============================================================================
+# Setup and hold
+# ============================================================================
+foreach corner $::env(CORNERS) {
+  foreach {side delay} {setup max hold min} {
+    lassign [endpoint_slack $corner $delay] worst total failing count
+    puts $channel [format "slack %-3s %-5s worst %10.2f total %12.2f failing %6d endpoints %6d" \
+                     $corner $side $worst $total $failing $count]
+  }
+}
+
+# ============================================================================
+# Reset release
+# ============================================================================
+# Paths from rst_ni end at the clear and set pins of the flops, so the late
+# side is recovery and the early side removal.
+foreach corner $::env(CORNERS) {
+  foreach {side delay} {recovery max removal min} {
+    lassign [endpoint_slack $corner $delay -from [get_ports rst_ni]] worst total failing count
+    puts $channel [format "reset %-3s %-8s worst %10.2f endpoints %6d" $corner $side $worst $count]
+  }
+}
+
+# ============================================================================
+# Routed nets and cell area
+# ============================================================================
+# A signal net with two or more pins and no wire counts as unrouted.
+set block    [ord::get_db_block]
+set signal   0
+set unrouted 0
+
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $channel [format "nets signal %d routed %d unrouted %d" \
+                 $signal [expr {$signal - $unrouted}] $unrouted]
+
+set cells 0
+set area  0.0
+set dbu   [$block getDbUnitsPerMicron]
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master isFiller] || [string match {TAPCELL*} [$master getName]]} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+puts $channel [format "cells %d area %.1f" $cells $area]
+
+close $channel
+puts "signoff_report.tcl: wrote $report_path"
