@@ -6,6 +6,7 @@
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/pnr_dispatch.mk
 
 BUILD        ?= build
 VERILATOR    ?= verilator
