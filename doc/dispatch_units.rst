@@ -75,7 +75,10 @@ Signal                         Type                               Meaning
 ``submitted_o``                ``[num_acc]``                      registered: accepted submit executed
 =============================  =================================  =========================================================
 
-The ingress takes ``exec_removed_i[num_acc]`` (a cancel removed its job in
+The ingress also takes ``time_now_key_i``, the low 31 bits of ``time_i``
+(``T(c)`` in cycle ``c``), and forms the lead of a submit in ``t + 2`` so
+that the lead compare of ``t + 3`` starts from a register. It takes
+``exec_removed_i[num_acc]`` (a cancel removed its job in
 this cycle, from the launch units), ``free_i[num_acc]`` (slots freed at the
 end of this cycle by the launch units and the response unit, OR-ed by the
 top), ``rsp_fifo_level_i`` and the register outputs. A generation is that of
@@ -162,10 +165,12 @@ cycle ``e`` arrives in ``e + 1`` and sets its pending bit at the end of
 3.4 Monitor
 -----------
 
-The monitor takes ``time_q_i``, ``mon_i[num_acc]`` (each launch unit's
+The monitor takes ``time_i``, ``time_q_i``, ``mon_i[num_acc]`` (each launch unit's
 ``mon_o`` with the ingress's ``submitted`` OR-ed in by the top),
 ``event_pop_i``, ``lost_clear_i``, ``irq_clear_i`` and ``fault_clear_i``
-from the registers. It drives ``fault_o`` (combinational, cycle ``f``),
+from the registers. It drives ``fault_o`` in cycle ``f`` from a register:
+the step compare takes ``time_i`` against ``time_q_i`` a cycle ahead. It
+also drives
 ``event_head_o`` (``sau_dispatch_event_t``), ``event_level_o``,
 ``counter_o[num_acc][5]`` (in the order of section 8.3), ``lost_o``,
 ``irq_status_o`` and ``fault_status_o``.
