@@ -152,11 +152,18 @@ doc/dispatch_units.rst.
 | Response FIFO with credit-based ready, round robin between responses and end messages, source-reset discard | built, tested at the top |
 | Time-step fault, event FIFO, lost-event count, per-accelerator counters, interrupt | built, tested at the top |
 | APB registers, symbol table, C register header (`include/sau_dispatch_regs.h`) | built, tested at the top |
-| Coverage points, formal proofs, synthesis, layout | not built yet (known issues) |
+| Synthesis at 450 MHz and full-size layout | built, timed and laid out |
+| Coverage points and formal proofs | in progress (known issues) |
 
-The figures below were measured by the top-level tests of `make test`, each
-from the test's own keys and times and checked against the specification.
-The reference model checks every output in every cycle besides.
+The timing figures below were measured by the top-level tests of `make
+test`, each from the test's own keys and times and checked against the
+specification, and the reference model checks every output in every cycle
+besides. The dispatcher is laid out at full size by `make pnr-dispatch`,
+with 4 cores given to the flow (1,120 s and 2.8 GB at its peak for the
+flow, 1,661 s for the whole target). At 174,410 cells it is far above the
+plan's estimate of 60,000 to 100,000. By unit: the four launch units with
+their queues and job words 125,535, response unit 20,251, ingress 17,254,
+monitor 7,096, registers 3,581, top-level glue 693.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -166,6 +173,14 @@ The reference model checks every output in every cycle besides.
 | Response latency from the channel transfer | 5 cycles, fixed | 5 cycles (minimum and maximum) | `make test` (`dsp_throughput`) |
 | End message after its done, idle channel | pending within 2 cycles | pending at done + 2, on the channel at done + 3 | `make test` (`dsp_smoke`) |
 | Planted test bugs caught, the dispatcher's own table | 30, at most 2 waived | 28 caught, 2 proved equivalent (D08, D29) | `make mutants` |
+| Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | +135.0 ps (+35.0 ps against the period less 100 ps) | `make synth` |
+| Cells, full size | none given | 174,410 (23,570 µm²), 28,682 of them registers | `make synth` |
+| Signal nets routed, router DRC violations, full size | all, none | 184,596 of 184,596, none | `make pnr-dispatch` |
+| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +184.5 ps and +546.6 ps | `make pnr-dispatch` |
+| Worst hold slack after routing, WC and BC | no negative slack | +68.7 ps and +29.8 ps | `make pnr-dispatch` |
+| Block reset recovery and removal after the clock tree, WC | no negative slack | +251.7 ps and +134.5 ps (BC +574.3 ps and +90.0 ps) | `make pnr-dispatch` |
+| Routed netlist against the RTL | equivalent | equivalent | `make pnr-dispatch` |
+| Synthesized netlist from X after reset | every control output known | known; `dsp_smoke` passes on the netlist | `make pnr-dispatch` |
 
 ## Known issues
 
