@@ -7,6 +7,7 @@ BUILD         ?= build
 SBY           ?= sby
 FORMAL_DIR    := $(BUILD)/formal
 FORMAL_RUNS   := lock_mutex lock_order lock_tickets lock_handoff lock_cover
+FORMAL_RUNS   += dispatch_reset dispatch_ends dispatch_offer dispatch_start dispatch_cover
 
 .PHONY: formal
 

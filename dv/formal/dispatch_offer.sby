@@ -1,0 +1,30 @@
+# ============================================================================
+# dispatch_offer.sby
+# Dispatcher check, bounded: offers due and in order
+# ============================================================================
+
+[options]
+mode bmc
+depth 8
+timeout 300
+
+[engines]
+abc bmc3
+
+[script]
+# SYNTHESIS leaves out the design's own concurrent assertions, whose
+# implications the proof front end does not take. Bounded: 8 steps from
+# the block reset, accelerator 0 alone.
+read_slang -DFORMAL -DSYNTHESIS -DDISPATCH_PROVE_OFFERS -G Lanes=1 --top sau_dispatch_formal sau_dispatch_pkg.sv sau_ram_1r1w.sv sau_dispatch_queue.sv sau_dispatch_launch.sv dispatch_props.sv dispatch_bind.sv dispatch_formal.sv
+prep -top sau_dispatch_formal
+memory_map
+opt -fast
+
+[files]
+rtl/sau_dispatch_pkg.sv
+rtl/sau_ram_1r1w.sv
+rtl/sau_dispatch_queue.sv
+rtl/sau_dispatch_launch.sv
+dv/formal/dispatch_props.sv
+dv/formal/dispatch_bind.sv
+dv/formal/dispatch_formal.sv

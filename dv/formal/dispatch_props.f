@@ -1,0 +1,2 @@
+dv/formal/dispatch_props.sv
+dv/formal/dispatch_bind.sv
