@@ -6,3 +6,4 @@ dv/dispatch/sau_dispatch_model_pkg.sv
 dv/dispatch/sau_dispatch_if.sv
 dv/dispatch/sau_dispatch_env_pkg.sv
 dv/dispatch/tb_dispatch.sv
+-f dv/formal/dispatch_props.f
