@@ -369,3 +369,248 @@ level.
    * - The lock-invariant checker in Verilator
      - The Verilator build leaves it out because of its build time, so it
        runs in the simulator of record only.
+
+6 Job dispatcher
+================
+
+6.1 Testbench
+-------------
+
+The job dispatcher is verified at the top level of ``sau_dispatch`` in its
+full configuration, and its queue by a unit testbench at the full and formal
+sizes. The top-level testbench ``tb_dispatch`` drives every port from its
+agents (sources and channel master, accelerators, APB, response-channel
+ready, resets and time base) and compares every output in every cycle
+against the cycle-predicting reference model. Directed tests add checks of
+their own, with expected values taken from the specification. The
+covergroups sit in ``dv/dispatch/sau_dispatch_coverage.svh``.
+
+Each run is one line of ``dv/tests/dispatch_tests.list``. The list runs with
+``make test-dispatch`` in the simulator of record and ``make
+test-dispatch-vl`` in Verilator, and takes about 3 minutes in each on an
+unloaded machine.
+
+6.2 Features
+------------
+
+The table below names, for each feature of the dispatcher specification,
+the tests that exercise it and the cover points that show it was reached.
+Tests are named as in the run list, without the ``dsp_`` prefix. The random
+tests (``random``, ``random_busy``, ``random_reset``, ``random_drop``,
+``random_steps``, ``random_cancel``, ``random_window``) reach most features
+as well and are listed only where a feature depends on them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Request channel and stages (section 5.1)
+     - ``smoke``, ``throughput``, ``rsp_held``, ``random_busy``
+     - ``dsp_pool_cg.rsp_fifo``, ``dsp_meet_cg.submits_in_a_row``
+   * - Submit checks in their order (sections 4.2, 5.3)
+     - ``errors``, ``min_lead``, ``window``, ``nr``
+     - ``dsp_response_cg``, ``dsp_status_cg``
+   * - Job slots and handles (section 5.4)
+     - ``slot_reuse``, ``pool_full``
+     - ``dsp_pool_cg.job_slots``, ``dsp_pool_cg.all_slots``
+   * - Queue order and equal keys (section 5.5)
+     - ``equal_keys``, ``far_key_busy``, ``throughput``
+     - ``dsp_key_cg.equal_queued``, ``dsp_key_cg.equal_back_to_back``,
+       ``dsp_pool_cg.queue``
+   * - Due cycles and the frame reload (section 4.1)
+     - ``reload``, ``frame_end_key``, ``forward_step``
+     - ``dsp_key_cg`` due bins, ``dsp_key_cg.across_frame``
+   * - Offers, starts and lateness (sections 6.2, 6.3, 8.1)
+     - ``smoke``, ``late_all``, ``late_saturation``
+     - ``dsp_end_cg.done``, ``dsp_key_cg.equal_back_to_back``
+   * - Done (section 6.4)
+     - ``smoke``, ``done_reset``, ``random``
+     - ``dsp_end_cg.done``, ``dsp_end_cg.job_error``
+   * - Drop (section 6.5)
+     - ``drop``, ``cancel_meets``, ``late_saturation``, ``random_drop``
+     - ``dsp_end_cg.dropped``
+   * - Kill (section 6.6)
+     - ``src_reset``, ``cancel_killed``, ``reset_source``
+     - ``dsp_end_cg.killed``
+   * - Cancel (section 6.7)
+     - ``errors``, ``cancel_meets``, ``cancel_killed``, ``random_cancel``
+     - ``dsp_end_cg.canceled``, ``dsp_response_cg.not_queued``,
+       ``dsp_response_cg.bad_handle``
+   * - Events that meet (section 6.8)
+     - ``cancel_meets``, ``cancel_killed``, ``done_reset``, ``src_reset``,
+       ``forward_step``
+     - ``dsp_meet_cg``
+   * - Time faults (section 4.3)
+     - ``backward_step``, ``forward_step``, ``random_steps``
+     - ``dsp_end_cg.time_fault``, ``dsp_meet_cg.fault_start``
+   * - Response channel and end messages (section 7)
+     - ``rsp_held``, ``src_reset``, ``random_busy``
+     - ``dsp_status_cg``, ``dsp_pool_cg.all_slots``
+   * - Monitor, events and counters (section 8)
+     - ``late_all``, ``late_saturation``, ``regs``
+     - ``dsp_pool_cg.event_fifo``, ``dsp_pool_cg.lost``
+   * - Block, source and accelerator resets (section 9)
+     - ``src_reset``, ``acc_reset``, ``done_reset``, ``reset_block``,
+       ``reset_source``, ``reset_acc``, ``random_reset``
+     - ``dsp_reset_cg``, ``dsp_meet_cg.source_reset_offer``,
+       ``dsp_meet_cg.acc_reset_done``
+   * - Registers and interrupt (section 10)
+     - ``regs``, ``late_all``
+     - None, as the scoreboard checks every read and every cycle
+
+6.3 Sampling
+------------
+
+The collector is called in every cycle before the scoreboard steps the
+reference model. It reads the ports of the cycle, the testbench's records of
+requests and jobs, and the model's observers, which then give the state at
+the start of the cycle: the due cycle, kill mark and running state of a job,
+the queue levels, the live job slots, the event FIFO level and the register
+values. It reads nothing inside the design.
+
+A job's state at the start of a cycle is judged as below, and a job whose
+state cannot be told is not sampled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Condition
+   * - running
+     - The model's job is running.
+   * - offered
+     - The job is presented in the cycle. Where the accelerator's offer is
+       not visible (an accelerator or block reset starting in the cycle),
+       the job was presented in the cycle before and not taken.
+   * - message pending
+     - A done of the job was seen and its end message has not been taken.
+   * - queued
+     - The job has not started, is not held by the offer register, is not
+       killed, and can have left its queue neither by a time fault nor by a
+       cancel since its insertion. A drop-late job that is due must also be
+       within its grace, so that it cannot have been dropped.
+
+A cancel is judged in its execute cycle ``t + 4`` and counted when its
+response ``ST_NOT_QUEUED`` is taken. The conditions of each meeting are
+listed below. Each is sufficient, so a bin is never hit by a cancel that met
+something else.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Bin
+     - Condition in the execute cycle ``x``
+   * - ``cancel_load``
+     - The job is not held at the start of ``x`` and is presented in
+       ``x + 1``.
+   * - ``cancel_drop``
+     - The job is not held, not killed and no fault is detected in ``x``,
+       ``x`` is the first cycle in which its drop is allowed
+       (``x − d = GRACE + 2``, with ``GRACE`` unchanged since ``d``), and the
+       job ends ``ST_DROPPED``.
+   * - ``cancel_fault``
+     - A fault is detected in ``x`` and none since the job's insertion, the
+       job is not held and not killed, and it ends ``ST_TIME_FAULT``.
+   * - ``cancel_killed``
+     - The job is marked killed at the start of ``x``.
+
+A job's due cycle ``d`` is read from the model at its first offer and at
+its drop message. The time base of ``d`` then tells how it became due: by
+equality with its key, by equality at cycle 0 of a new frame, by a reload
+that skipped its key, or by a forward step. A job whose due cycle is
+``t + 3`` or earlier became due before its insertion.
+
+6.4 Cover points
+----------------
+
+The cover points are listed below. Every group is a plain list of bins,
+except the cross of ``dsp_reset_cg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Covergroup
+     - Bins
+     - Sampled at
+   * - ``dsp_status_cg``
+     - the 12 status codes
+     - response or end message taken
+   * - ``dsp_response_cg``
+     - accepted submit, accepted cancel, unknown opcode, accelerator out of
+       range, half-subframe out of range, symbol at or above ``SYM_COUNT``,
+       symbol beyond the table, disabled accelerator, lead below the
+       minimum, lead beyond the window, no free slot, ``ST_NOT_QUEUED``,
+       ``ST_BAD_HANDLE``
+     - response taken
+   * - ``dsp_end_cg``
+     - done with code zero, done with a nonzero code, dropped, accelerator
+       reset, time fault, canceled, killed
+     - end message taken; accepted cancel; first cycle after a kill mark
+   * - ``dsp_meet_cg``
+     - cancel with offer load, with drop, with time fault, of a killed job;
+       source reset with a presented offer of the source; accelerator reset
+       with a done of a running job; time fault with a start handshake; two
+       accepted submits to one queue in consecutive cycles
+     - cancel response; reset, start and done cycles; submit response
+   * - ``dsp_key_cg``
+     - key equal to that of a queued job of the accelerator, equal keys
+       started back to back, start time in a later frame than
+       ``T(t + 2)``, due by equality, due by equality at cycle 0 of a frame,
+       due by a reload that skipped the key, due by a forward step, due
+       before insertion
+     - submit response, start handshake, first offer, drop message
+   * - ``dsp_pool_cg``
+     - refused with ``ST_FULL``, a queue of ``jobs_per_acc`` jobs, every job
+       slot live, ``req_ready_o`` low outside ``R``, event FIFO full,
+       ``LOST`` nonzero
+     - response taken; every cycle
+   * - ``dsp_reset_cg``
+     - block, source, accelerator reset x queued, offered, running, message
+       pending
+     - first cycle of the reset, for every job the reset reaches
+
+6.5 Exclusions
+--------------
+
+The coverage exclusions of the dispatcher are listed below. They are kept
+with their reasons in ``dv/cover/exclusions.vlt`` and
+``dv/cover/bins_excluded.tsv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Accelerator range check of a per-accelerator register address
+     - The accelerator field of the address is two bits and the full build
+       has four accelerators, so every such address is in range.
+   * - ``dsp_response_cg.range_table``
+     - The symbol field of a request is five bits and the full build has 32
+       symbol entries, so no symbol lies beyond the table. Only a smaller
+       build can refuse it.
+
+6.6 Results
+-----------
+
+The figures below were measured by ``make coverage`` over the 9 unit
+benches, the 64 cluster runs, the 20 fabric runs and the 42 dispatcher runs.
+The dispatcher's column counts ``rtl/sau_dispatch*.sv`` alone, after the
+exclusions of section 6.5.
+
+==========  ==========================  ========================
+Figure      ``rtl/``                    ``rtl/sau_dispatch*.sv``
+==========  ==========================  ========================
+Lines       99.96 % (2,469 of 2,470)    100 % (902 of 902)
+Branches    99.9 % (1,084 of 1,085)     100 % (379 of 379)
+==========  ==========================  ========================
+
+Every bin of the dispatcher's covergroups is hit (72 of 72, with one bin
+excluded). The line and branch left in ``rtl/`` is the frame carry of
+``sau_timebase``, which is outside the dispatcher.
