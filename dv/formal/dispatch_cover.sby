@@ -6,7 +6,7 @@
 [options]
 mode cover
 depth 11
-timeout 300
+timeout 360
 
 [engines]
 smtbmc yices

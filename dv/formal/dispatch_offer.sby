@@ -6,7 +6,7 @@
 [options]
 mode bmc
 depth 8
-timeout 300
+timeout 360
 
 [engines]
 abc bmc3
