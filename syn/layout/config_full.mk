@@ -46,10 +46,10 @@ export PLACE_DENSITY     = 0.60
 # ============================================================================
 # Timing repair
 # ============================================================================
-# Hold is repaired to 20 ps above zero. With 10 ps, as at the layout size,
-# the wires of detailed routing took 11 ps from a register's path to the
-# write-address pins of a macro at BC.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 10 ps above zero, as at the layout size. A margin of
+# 20 ps doubled the routing overflow after global routing with its extra
+# hold buffers, and that run was stopped unfinished.
+export HOLD_SLACK_MARGIN = 10
 
 # The block reset is timed from clock tree synthesis on
 export PRE_CTS_TCL       = $(LAYOUT_DIR)reset_timing.tcl
