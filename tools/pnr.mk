@@ -220,7 +220,8 @@ pnr-report:
 # The same steps at SauClusterCfg with the full-size constraints and flow
 # settings, in a folder of their own. The 32 macros are placed as an array
 # computed from their count. The routed netlist is checked as a whole, which
-# took 23 minutes and 7.5 GB on the synthesized netlist.
+# took 43 minutes and 7.6 GiB on 4 shared threads, so the check gets a
+# longer budget than at the layout size.
 PNR_FULL_DIR     ?= $(or $(BUILD),build)/pnr-full
 PNR_FULL_THREADS ?= $(shell nproc)
 PNR_FULL_VARS     = PNR_TOP=sau_cluster \
@@ -229,7 +230,8 @@ PNR_FULL_VARS     = PNR_TOP=sau_cluster \
                     PNR_CONFIG=syn/layout/config_full.mk \
                     PNR_DIR=$(PNR_FULL_DIR) \
                     PNR_THREADS=$(PNR_FULL_THREADS) \
-                    PNR_MACRO_COUNT=32
+                    PNR_MACRO_COUNT=32 \
+                    EQ_WALL=7200
 
 pnr-full:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-full: FLOW_HOME is not set"; exit 1; }
