@@ -162,7 +162,8 @@ doc/dispatch_units.rst.
 | Time-step fault, event FIFO, lost-event count, per-accelerator counters, interrupt | built, tested at the top |
 | APB registers, symbol table, C register header (`include/sau_dispatch_regs.h`) | built, tested at the top |
 | Synthesis at 450 MHz and full-size layout | built, timed and laid out |
-| Coverage points and formal proofs | in progress (known issues) |
+| Formal proofs at the formal size, each property also as concurrent SVA in the top-level runs | built, run by `make formal` (four of six bounded, known issues) |
+| Coverage points | in progress (known issues) |
 
 The timing figures below were measured by the top-level tests of `make
 test`, each from the test's own keys and times and checked against the
@@ -181,6 +182,8 @@ monitor 7,096, registers 3,581, top-level glue 693.
 | Requests sustained on the channel while slots are free | one per cycle | 256 transfers in 256 cycles | `make test` (`dsp_throughput`) |
 | Response latency from the channel transfer | 5 cycles, fixed | 5 cycles (minimum and maximum) | `make test` (`dsp_throughput`) |
 | End message after its done, idle channel | pending within 2 cycles | pending at done + 2, on the channel at done + 3 | `make test` (`dsp_smoke`) |
+| Nothing offered to an accelerator in reset or in a fault cycle, one launch unit with its queue | proved | proved unbounded (k-induction, depth 2) | `make formal` |
+| Every accepted job ends exactly once, a cancel never ends a departing job, offers due and in key-then-acceptance order, a due head with a ready accelerator starts within 2 cycles | proved, a bounded proof stating its depth | bounded, 8 steps, one launch unit with its queue | `make formal` |
 | Planted test bugs caught, the dispatcher's own table | 30, at most 2 waived | 28 caught, 2 proved equivalent (D08, D29) | `make mutants` |
 | Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | +135.0 ps (+35.0 ps against the period less 100 ps) | `make synth` |
 | Cells, full size | none given | 174,410 (23,570 µm²), 28,682 of them registers | `make synth` |
@@ -195,7 +198,7 @@ monitor 7,096, registers 3,581, top-level glue 693.
 
 | Item | Reason |
 | --- | --- |
-| The job dispatcher has no covergroups, formal proofs, synthesis, timing or layout yet | it was built whole and tested first; these close it next |
+| Four of the dispatcher's six proved properties are bounded at 8 steps, which covers only 4 cycles with jobs queued, and every proof takes one launch unit with its queue, with the ingress, response unit, monitor and registers replaced by free inputs | the whole top does not fit a proof; k-induction of the launch unit with invariants tying the queue, offer and running jobs to the checker's record did not finish one step in 15 minutes, and each further bounded step cost several times the one before; the properties run as concurrent SVA in every top-level run |
 | The memory lane's one-cycle forwarding loop keeps less than the 100 ps margin of `make synth` (+77.1 ps at the bare period) | two RTL attempts (prefix adder, then tree compares); the full-size layout meets the clock after routing with this loop unchanged, so it was left as it is. The drain's covered and done flags, the other path group short of the margin in release 1.0, now take force-advance drops through a register as they take pops, and `make synth` was not run again since |
 | Worst hold slack of the full-size layout at BC is −1.25 ps, at the write-address pin of one register-file macro | the macro library has one corner, so its 50 ps hold time stands at BC too, and detailed routing took 11 ps from the 10 ps margin that repair left on the path from the lane's write-back row register. A second run with a 20 ps hold margin doubled the overflow of global routing with its extra hold buffers and was stopped there after 77 minutes (peak 7.0 GiB), so the 10 ps run stands as the best figure |
 | The full-size figures were measured before force-advance drops in the drain went through a register | the run with that change was the one stopped in global routing; the layout size and the tests were run on it |
