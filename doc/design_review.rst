@@ -120,9 +120,10 @@ run that covers it. A test named here is a top-level test of the testbench
        ``make synth`` gives 151,466 cells in the cluster build. Nearly all
        of them are the 512 64-bit compare registers with their load-enable
        multiplexers and output inverters, and the 512 64-bit equality
-       compares with their reduction trees. The layout runs at the layout
-       size, with 4 doorbells per core.
+       compares with their reduction trees. The cluster build is laid out
+       both at the layout size, with 4 doorbells per core, and at full size.
      - ``make synth`` (cell count); ``make pnr`` (layout size);
+       ``make pnr-full`` (full size);
        ``doorbell_basic``, ``doorbell_corners`` and the doorbell unit test
    * - DR-14
      - The register-file macro has a write-mask pin that the plan said was

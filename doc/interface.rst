@@ -41,9 +41,9 @@ cycle ``c`` is driven from a register loaded at the edge that ends cycle
 The configuration constants are listed below. Formal runs use the reduced
 values of the formal column. The layout column (``SauLayoutCfg``) keeps every
 unit and pipeline depth of the cluster build with fewer requesters, locks and
-doorbells, and is the size at which the cluster build is laid out. Its two
-requesters are both DSP cores, and its two locks per bank keep the
-synthesized block under 40,000 cells.
+doorbells, and is the smaller of the two sizes at which the cluster build
+is laid out; the other is the full cluster build. Its two requesters are
+both DSP cores.
 
 ============================  ========  ========  ========  ========
 Field                         Cluster   Fabric    Formal    Layout
