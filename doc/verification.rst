@@ -607,8 +607,8 @@ exclusions of section 6.5.
 ==========  ==========================  ========================
 Figure      ``rtl/``                    ``rtl/sau_dispatch*.sv``
 ==========  ==========================  ========================
-Lines       99.96 % (2,469 of 2,470)    100 % (902 of 902)
-Branches    99.9 % (1,084 of 1,085)     100 % (379 of 379)
+Lines       99.96 % (2,559 of 2,560)    100 % (992 of 992)
+Branches    99.9 % (1,118 of 1,119)     100 % (413 of 413)
 ==========  ==========================  ========================
 
 Every bin of the dispatcher's covergroups is hit (72 of 72, with one bin
