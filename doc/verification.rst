@@ -44,7 +44,8 @@ The environments are listed below.
      - ``make mutants``
 
 The top-level scoreboard compares ready, responses, broadcasts, drain
-requests, interrupts, the starvation flag and APB reads cycle by cycle.
+requests, interrupts, the starvation flag, the time base on ``time_o`` and
+APB reads cycle by cycle.
 Directed tests add checks of their own, with expected values taken from the
 specification or from an independent computation in the test.
 

@@ -92,9 +92,9 @@ each step are listed in tools/README.rst.
 | Line coverage of rtl/ | 90 % | 99.9 % (1,549 of 1,550) | `make coverage` |
 | Branch coverage of rtl/ | 90 % | 99.9 % (689 of 690) | `make coverage` |
 | Functional cover points of the test plan | all hit or excluded with a reason | 307 of 307 bins hit, 1 excluded | `make coverage` |
-| Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +7.7 ps (−92.3 ps against the period less 100 ps of uncertainty) | `make synth` |
+| Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +134.6 ps (+34.6 ps against the period less 100 ps of uncertainty; memory lane loop +81.4 ps, drain +40.8 ps) | `make synth` |
 | Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +115.3 ps (+15.3 ps against the period less 100 ps) | `make synth` |
-| Cells, full cluster build | none given | 541,487 (86,393 µm²) | `make synth` |
+| Cells, full cluster build | none given | 539,286 (86,392 µm²) | `make synth` |
 | Cells, full fabric build | none given | 959,179 (144,193 µm²) | `make synth` |
 | Cells at the layout size | none given | 34,969, with 2 register-file macros | `make pnr` |
 | Signal nets routed, router DRC violations | all, none | 40,204 of 40,204, none | `make pnr` |
@@ -114,10 +114,11 @@ each step are listed in tools/README.rst.
 Synthesis is run with 100 ps of setup uncertainty on the ideal clock, which
 stands in for the clock tree and keeps a margin. Slack against the bare
 period is the reported slack plus 100 ps. The cell count of `make synth` by
-unit in the cluster build: doorbells 151,466, fairness monitor 134,277,
-ingress 106,503, lock banks 61,474, memory lanes 28,514, drain 25,664,
-response 22,381, waiter 6,544, registers 3,697, time base 678, top-level
-glue 289. The fabric interface alone is 317,452 cells.
+unit in the cluster build: doorbells 151,491, fairness monitor 133,594,
+ingress 106,736, lock banks 59,860, memory lanes 28,200, drain 25,677,
+response 22,255, waiter 6,581, registers 3,709, time base 698, top-level
+glue 485. The fabric interface alone is 317,452 cells (fabric build, not
+synthesized again since release 1.0).
 
 ## Job dispatcher
 
@@ -199,7 +200,6 @@ monitor 7,096, registers 3,581, top-level glue 693.
 | Item | Reason |
 | --- | --- |
 | Four of the dispatcher's six proved properties are bounded at 8 steps, which covers only 4 cycles with jobs queued, and every proof takes one launch unit with its queue, with the ingress, response unit, monitor and registers replaced by free inputs | the whole top does not fit a proof; k-induction of the launch unit with invariants tying the queue, offer and running jobs to the checker's record did not finish one step in 15 minutes, and each further bounded step cost several times the one before; the properties run as concurrent SVA in every top-level run |
-| The memory lane's one-cycle forwarding loop keeps less than the 100 ps margin of `make synth` (+77.1 ps at the bare period) | two RTL attempts (prefix adder, then tree compares); the full-size layout meets the clock after routing with this loop unchanged, so it was left as it is. The drain's covered and done flags, the other path group short of the margin in release 1.0, now take force-advance drops through a register as they take pops, and `make synth` was not run again since |
 | Worst hold slack of the full-size layout at BC is −1.25 ps, at the write-address pin of one register-file macro | the macro library has one corner, so its 50 ps hold time stands at BC too, and detailed routing took 11 ps from the 10 ps margin that repair left on the path from the lane's write-back row register. A second run with a 20 ps hold margin doubled the overflow of global routing with its extra hold buffers and was stopped there after 77 minutes (peak 7.0 GiB), so the 10 ps run stands as the best figure |
 | The full-size figures were measured before force-advance drops in the drain went through a register | the run with that change was the one stopped in global routing; the layout size and the tests were run on it |
 | The full-size layout has 644 pins over the platform's slew limit | routing detoured long nets; no target covers slew |
