@@ -93,9 +93,9 @@ each step are listed in tools/README.rst.
 | Branch coverage of rtl/ | 90 % | 99.9 % (689 of 690) | `make coverage` |
 | Functional cover points of the test plan | all hit or excluded with a reason | 307 of 307 bins hit, 1 excluded | `make coverage` |
 | Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +134.6 ps (+34.6 ps against the period less 100 ps of uncertainty; memory lane loop +81.4 ps, drain +40.8 ps) | `make synth` |
-| Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +115.3 ps (+15.3 ps against the period less 100 ps) | `make synth` |
+| Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +103.9 ps (+3.9 ps against the period less 100 ps) | `make synth` |
 | Cells, full cluster build | none given | 539,286 (86,392 µm²) | `make synth` |
-| Cells, full fabric build | none given | 959,179 (144,193 µm²) | `make synth` |
+| Cells, full fabric build | none given | 961,305 (144,205 µm²) | `make synth` |
 | Cells at the layout size | none given | 34,969, with 2 register-file macros | `make pnr` |
 | Signal nets routed, router DRC violations | all, none | 40,204 of 40,204, none | `make pnr` |
 | Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +323.8 ps and +650.2 ps | `make pnr` |
@@ -117,8 +117,7 @@ period is the reported slack plus 100 ps. The cell count of `make synth` by
 unit in the cluster build: doorbells 151,491, fairness monitor 133,594,
 ingress 106,736, lock banks 59,860, memory lanes 28,200, drain 25,677,
 response 22,255, waiter 6,581, registers 3,709, time base 698, top-level
-glue 485. The fabric interface alone is 317,452 cells (fabric build, not
-synthesized again since release 1.0).
+glue 485. The fabric interface alone is 317,509 cells.
 
 ## Job dispatcher
 
@@ -203,7 +202,7 @@ monitor 7,096, registers 3,581, top-level glue 693.
 | Worst hold slack of the full-size layout at BC is −1.25 ps, at the write-address pin of one register-file macro | the macro library has one corner, so its 50 ps hold time stands at BC too, and detailed routing took 11 ps from the 10 ps margin that repair left on the path from the lane's write-back row register. A second run with a 20 ps hold margin doubled the overflow of global routing with its extra hold buffers and was stopped there after 77 minutes (peak 7.0 GiB), so the 10 ps run stands as the best figure |
 | The full-size figures were measured before force-advance drops in the drain went through a register | the run with that change was the one stopped in global routing; the layout size and the tests were run on it |
 | The full-size layout has 644 pins over the platform's slew limit | routing detoured long nets; no target covers slew |
-| The fabric build is not laid out | the full cluster build (527,042 cells) took 56 minutes of layout on 8 shared cores with a peak of 9.1 GiB; the fabric build has 959,179 cells, 1.8 times as many, so its layout would not fit in an hour |
+| The fabric build is not laid out | the full cluster build (527,042 cells) took 56 minutes of layout on 8 shared cores with a peak of 9.1 GiB; the fabric build has 961,305 cells, 1.8 times as many, so its layout would not fit in an hour |
 | Gate-level runs have no timing, and `make pnr` runs one cluster test on the netlist | the lock-invariant checker binds into the lock banks, which the flat netlist no longer has |
 | The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of rtl/ that `make coverage` reports as missed |
 | Coverage exclusions name line numbers, and one of them (the ingress's `event_of` returns) stands for a miscount of the coverage build | the lock bank's release and cancel arms, which every such event reaches, are covered |
