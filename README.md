@@ -89,9 +89,9 @@ each step are listed in tools/README.rst.
 | Starvation flag after the limit is exceeded | next cycle | next cycle | `make test` (`fairness_basic`, fairness unit test) |
 | Lock invariants at 4 requesters, 4 locks, 4-bit tickets | proved | proved unbounded (k-induction, k = 3) | `make formal` |
 | Planted test bugs caught | 30, at most 2 waived | 29 caught, 1 proved equivalent | `make mutants` |
-| Line coverage of rtl/ | 90 % | 99.9 % (1,549 of 1,550) | `make coverage` |
-| Branch coverage of rtl/ | 90 % | 99.9 % (689 of 690) | `make coverage` |
-| Functional cover points of the test plan | all hit or excluded with a reason | 307 of 307 bins hit, 1 excluded | `make coverage` |
+| Line coverage of rtl/, both blocks | 90 % | 99.96 % (2,559 of 2,560) | `make coverage` |
+| Branch coverage of rtl/, both blocks | 90 % | 99.9 % (1,118 of 1,119) | `make coverage` |
+| Functional cover points of the test plan, both blocks | all hit or excluded with a reason | 379 of 379 bins hit, 2 excluded | `make coverage` |
 | Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +134.6 ps (+34.6 ps against the period less 100 ps of uncertainty; memory lane loop +81.4 ps, drain +40.8 ps) | `make synth` |
 | Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +103.9 ps (+3.9 ps against the period less 100 ps) | `make synth` |
 | Cells, full cluster build | none given | 539,286 (86,392 µm²) | `make synth` |
@@ -163,7 +163,7 @@ doc/dispatch_units.rst.
 | APB registers, symbol table, C register header (`include/sau_dispatch_regs.h`) | built, tested at the top |
 | Synthesis at 450 MHz and full-size layout | built, timed and laid out |
 | Formal proofs at the formal size, each property also as concurrent SVA in the top-level runs | built, run by `make formal` (four of six bounded, known issues) |
-| Coverage points | in progress (known issues) |
+| Coverage points of the test plan | built, all hit but one excluded with its reason |
 
 The timing figures below were measured by the top-level tests of `make
 test`, each from the test's own keys and times and checked against the
@@ -184,6 +184,8 @@ monitor 7,096, registers 3,581, top-level glue 693.
 | End message after its done, idle channel | pending within 2 cycles | pending at done + 2, on the channel at done + 3 | `make test` (`dsp_smoke`) |
 | Nothing offered to an accelerator in reset or in a fault cycle, one launch unit with its queue | proved | proved unbounded (k-induction, depth 2) | `make formal` |
 | Every accepted job ends exactly once, a cancel never ends a departing job, offers due and in key-then-acceptance order, a due head with a ready accelerator starts within 2 cycles | proved, a bounded proof stating its depth | bounded, 8 steps, one launch unit with its queue | `make formal` |
+| Line and branch coverage of rtl/sau_dispatch*.sv | 90 % | 100 % (992 of 992 lines, 413 of 413 branches) | `make coverage` |
+| The dispatcher's cover points | all hit or excluded with a reason | 72 of 72 bins hit, 1 excluded | `make coverage` |
 | Planted test bugs caught, the dispatcher's own table | 30, at most 2 waived | 28 caught, 2 proved equivalent (D08, D29) | `make mutants` |
 | Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | +135.0 ps (+35.0 ps against the period less 100 ps) | `make synth` |
 | Cells, full size | none given | 174,410 (23,570 µm²), 28,682 of them registers | `make synth` |
