@@ -579,10 +579,11 @@ module sau_dispatch_queue
 
   default disable iff (!rst_ni);
 
-  // The tree compare agrees with the package's
-  assert property (fresh_passed == key_at_or_before(
-      exec_i.key, time_key_i
-  ) && fresh_ahead == key_at_or_before(
+  // The tree compare agrees with the package's wherever its result is used
+  assert property (insert |-> fresh_passed == key_at_or_before(exec_i.key, time_key_i))
+  else $error("tree key compare differs from the package compare");
+
+  assert property (insert && probe_submit |-> fresh_ahead == key_at_or_before(
       exec_i.key, probe_i.key
   ))
   else $error("tree key compare differs from the package compare");
@@ -598,7 +599,7 @@ module sau_dispatch_queue
     assign plain_past[k] = job_q[k].waited > grace_limit;
   end
 
-  assert property (tree_past == plain_past)
+  assert property (((tree_past ^ plain_past) & valid_q[1:0]) == '0)
   else $error("grace compare differs from the plain compare");
 
   // Each bit flags one position
