@@ -15,13 +15,48 @@ MUTANT_DIR   := $(BUILD)/mutants
 
 .PHONY: mutants
 
-mutants: $(addprefix $(MUTANT_DIR)/,$(addsuffix .result,$(MUTANT_IDS)))
-	@killed=$$(grep -l '^killed' $^ /dev/null | wc -l); \
-	equivalent=$$(grep -l '^equivalent' $^ /dev/null | wc -l); \
+# Every test that a row names is first run on the design as it is, with the
+# same command. A kill counts only where that run passes, so a test that
+# fails by itself cannot kill.
+MUTANT_TESTS := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
+                  '!/^\#/ && index(units, " " $$2 " ") { print $$6 }' $(MUTANT_TABLE) | sort -u)
+MUTANT_BASES := $(addprefix $(MUTANT_DIR)/base-,$(addsuffix .result,$(subst :,--,$(MUTANT_TESTS))))
+
+mutants: $(addprefix $(MUTANT_DIR)/,$(addsuffix .result,$(MUTANT_IDS))) $(MUTANT_BASES)
+	@results="$(addprefix $(MUTANT_DIR)/,$(addsuffix .result,$(MUTANT_IDS)))"; \
+	killed=$$(grep -l '^killed' $$results /dev/null | wc -l); \
+	equivalent=$$(grep -l '^equivalent' $$results /dev/null | wc -l); \
 	total=$(words $(MUTANT_IDS)); \
+	bases=$$(grep -l '^passed' $(MUTANT_BASES) /dev/null | wc -l); \
 	echo "mutants: $$killed of $$total killed, $$equivalent proved equivalent"; \
+	echo "mutants: $$bases of $(words $(MUTANT_BASES)) tests pass on the design as it is"; \
+	grep -h '^failed' $(MUTANT_BASES) /dev/null; \
+	if [ $$bases -ne $(words $(MUTANT_BASES)) ]; then killed=0; equivalent=0; fi; \
 	echo "$$((killed + equivalent)) passed, $$((total - killed - equivalent)) failed"; \
 	[ $$((killed + equivalent)) -eq $$total ]
+
+# The test on the design as it is, run in a copy as the mutants are
+$(MUTANT_DIR)/base-%.result: FORCE
+	@mkdir -p $(MUTANT_DIR)/base-$*
+	@rm -rf $(MUTANT_DIR)/base-$*/rtl $(MUTANT_DIR)/base-$*/dv
+	@cp -r rtl dv $(MUTANT_DIR)/base-$*/
+	@test=$$(echo $* | sed 's/--/:/'); \
+	cd $(MUTANT_DIR)/base-$* || exit 1; \
+	$(call MUTANT_RUN) > run.log 2>&1; \
+	status=$$?; cd - > /dev/null; \
+	if [ $$status -eq 0 ]; then echo "passed $$test" > $@; \
+	else echo "failed $$test on the design as it is ($(MUTANT_DIR)/base-$*/run.log)" > $@; fi
+
+# One test of the table, named in $$test, in the current folder
+MUTANT_RUN = case $$test in \
+	  unit:*) unit=$${test\#unit:}; \
+	    $(call SIM_CMD,dv/unit/$$unit/files.f,tb_$$unit,1,) ;; \
+	  top:*) name=$${test\#top:}; \
+	    $(call SIM_CMD,dv/tb/files.f,tb_cluster,1,+TEST=$$name) ;; \
+	  dsp:*) name=$${test\#dsp:}; \
+	    $(call SIM_CMD,dv/dispatch/files.f,tb_dispatch,1,+TEST=$$name +SEED=1) ;; \
+	  *) false ;; \
+	esac
 
 # A mutant is killed when its test fails at run time. A build error or a
 # missing result line is no kill.
@@ -30,14 +65,7 @@ $(MUTANT_DIR)/%.result: $(MUTANT_TABLE) FORCE
 	@mkdir -p $(MUTANT_DIR)
 	@test=$$(python3 dv/mutants/apply.py $* $(MUTANT_DIR)/$*) || exit 1; \
 	cd $(MUTANT_DIR)/$* || exit 1; \
-	case $$test in \
-	  unit:*) unit=$${test#unit:}; \
-	    $(call SIM_CMD,dv/unit/$$unit/files.f,tb_$$unit,1,) > run.log 2>&1 ;; \
-	  top:*) name=$${test#top:}; \
-	    $(call SIM_CMD,dv/tb/files.f,tb_cluster,1,+TEST=$$name) > run.log 2>&1 ;; \
-	  dsp:*) name=$${test#dsp:}; \
-	    $(call SIM_CMD,dv/dispatch/files.f,tb_dispatch,1,+TEST=$$name +SEED=1) > run.log 2>&1 ;; \
-	esac; \
+	$(call MUTANT_RUN) > run.log 2>&1; \
 	status=$$?; cd - > /dev/null; \
 	if [ $$status -ne 0 ] && grep -q '$(SIM_RUNTIME_MARK)' $(MUTANT_DIR)/$*/run.log; then \
 	  echo "killed $* by $$test" > $@; \
