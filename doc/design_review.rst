@@ -305,7 +305,7 @@ unless it names the queue's unit testbench.
      - minor
      - Not changed. The router on these machines takes 150,000 cells in
        about five minutes, and the 40,000-cell figure was wrong for it.
-     - not yet laid out (README known issues)
+     - ``make pnr-dispatch`` (full size, 183,862 cells placed)
    * - JD-9
      - The end message carried the 64-bit start time, which needs 8,192
        flops that no table of the plan lists.

@@ -175,6 +175,8 @@ plan's estimate of 60,000 to 100,000. By unit: the four launch units with
 their queues and job words 125,535, response unit 20,251, ingress 17,254,
 monitor 7,096, registers 3,581, top-level glue 693.
 
+This is release 1.0 of the job dispatcher.
+
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Offer after the due cycle, 4 accelerators | exactly 2 cycles | 2 cycles | `make test` (`dsp_smoke`) |
