@@ -165,17 +165,17 @@ doc/dispatch_units.rst.
 | Formal proofs at the formal size, each property also as concurrent SVA in the top-level runs | built, run by `make formal` (four of six bounded, known issues) |
 | Coverage points of the test plan | built, all hit but one excluded with its reason |
 
-The timing figures below were measured by the top-level tests of `make
-test`, each from the test's own keys and times and checked against the
-specification, and the reference model checks every output in every cycle
-besides. The dispatcher is laid out at full size by `make pnr-dispatch`,
+This is release 1.0 of the job dispatcher.
+
+The first five figures below were measured by the top-level tests of
+`make test`, each from the test's own keys and times and checked against
+the specification, and the reference model checks every output in every
+cycle besides. The dispatcher is laid out at full size by `make pnr-dispatch`,
 with 4 cores given to the flow (1,120 s and 2.8 GB at its peak for the
 flow, 1,661 s for the whole target). At 174,410 cells it is far above the
 plan's estimate of 60,000 to 100,000. By unit: the four launch units with
 their queues and job words 125,535, response unit 20,251, ingress 17,254,
 monitor 7,096, registers 3,581, top-level glue 693.
-
-This is release 1.0 of the job dispatcher.
 
 | Figure | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
