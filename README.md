@@ -88,7 +88,7 @@ each step are listed in tools/README.rst.
 | Doorbell interrupt after the compare cycle | 2 cycles | 2 cycles | `make test` (`doorbell_basic`, doorbell unit test) |
 | Starvation flag after the limit is exceeded | next cycle | next cycle | `make test` (`fairness_basic`, fairness unit test) |
 | Lock invariants at 4 requesters, 4 locks, 4-bit tickets | proved | proved unbounded (k-induction, k = 3) | `make formal` |
-| Planted test bugs caught | 30, at most 2 waived | 29 caught, 1 proved equivalent | `make mutants` |
+| Planted test bugs caught | 30, at most 2 waived | 29 caught, 1 proved equivalent (M20) | `make mutants` |
 | Line coverage of rtl/, both blocks | 90 % | 99.96 % (2,559 of 2,560) | `make coverage` |
 | Branch coverage of rtl/, both blocks | 90 % | 99.9 % (1,118 of 1,119) | `make coverage` |
 | Functional cover points of the test plan, both blocks | all hit or excluded with a reason | 379 of 379 bins hit, 2 excluded | `make coverage` |
@@ -109,7 +109,7 @@ each step are listed in tools/README.rst.
 | Block reset recovery and removal, full size, WC and BC | no negative slack | recovery +346.5 ps and +1,024.7 ps, removal +124.0 ps and +62.8 ps | `make pnr-full` |
 | Routed netlist against the RTL, full size | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins, in one check of 43 min and 7.6 GiB | `make pnr-full` |
 | Layout run time and peak memory, full size | within an hour and the machine's memory | 56 min and 9.1 GiB on 8 shared cores | `make pnr-full` |
-| CI run on 8 cores | about half an hour | 1,054 s (17.6 min), every step passing | `bash .ci/run` |
+| CI run on 8 cores, both blocks | about half an hour | 1,794 s (29.9 min), every step passing | `bash .ci/run` |
 
 Synthesis is run with 100 ps of setup uncertainty on the ideal clock, which
 stands in for the clock tree and keeps a margin. Slack against the bare
