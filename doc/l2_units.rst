@@ -1,0 +1,204 @@
+=================================
+Siwa-SAU Shared L2 Unit Structure
+=================================
+
+1 Units
+=======
+
+The shared L2 is built from the units below. ``sau_l2`` instantiates one of
+each and one ``sau_l2_bank`` per bank. Every unit takes the configuration
+struct as its parameter ``Cfg`` and the port transfer types as type
+parameters where it sees them. The transfer and unit interface types are in
+``sau_l2_pkg``.
+
+======================  ===============================================================
+Module                  Contents
+======================  ===============================================================
+``sau_l2``              top: wiring, no logic beyond constant ties
+``sau_l2_ingress``      port queues, decode and checks, per-bank round robin, reservation, port resets and epochs
+``sau_l2_bank``         one bank: ``sau_l2_tag``, ``sau_l2_track`` and ``sau_l2_data``
+``sau_l2_tag``          arbitration of the bank's sources, tag and sharer lookup, decision
+``sau_l2_track``        line trackers, park buffer, re-admission, fill gathering
+``sau_l2_data``         data macros, forwarding, merge, atomic ALU, responses, victim read
+``sau_l2_resp``         output queues, bank merge, invalidation slots, discards
+``sau_l2_drain``        drain epochs and counts, acknowledgments
+``sau_l2_axi``          AXI4 master, read routing, write-back buffers, bus errors
+``sau_l2_maint``        clean-all and flush-all walker
+``sau_l2_regs``         APB4 registers, counters, error log, interrupt
+``sau_atomic_alu``      the ten atomics, shared with the synchronization unit
+``sau_ram_1rw``         one-port RAM wrapper (data and tag macros)
+``sau_ram_1r1w``        1R1W RAM wrapper (sharer register files)
+======================  ===============================================================
+
+2 Unit interfaces
+=================
+
+Vectors indexed by port ``[P]`` or bank ``[B]`` are packed arrays with index 0
+in the lowest position. ``P`` is ``num_ports`` and ``B`` is ``num_banks``. A
+signal said to be in cycle ``c`` is valid during ``c`` and acted on at its
+end. Unless a row says otherwise, outputs come from registers or from a
+short path after them.
+
+2.1 Ingress
+-----------
+
+``sau_l2_ingress`` holds one queue of ``port_queue_depth`` decoded requests per
+port. A request enters its queue at its handshake and may be admitted from
+the next cycle. Each bank's candidate is picked round robin over the ports
+whose head is for that bank and is not held (section 6.2 of the
+specification). A candidate is admitted in a cycle in which
+``new_valid_o[b]`` and ``new_accept_i[b]`` are both high, and is then popped
+and its response beats reserved.
+
+=======================  =====  =======================  =====================================================
+Port                     Dir    Type                     Meaning
+=======================  =====  =======================  =====================================================
+``req_rst_ni``           in     ``[P]``                  port resets, active low, used as synchronous levels
+``req_valid_i``          in     ``[P]``                  request valid
+``req_ready_o``          out    ``[P]``                  request ready
+``req_i``                in     ``req_t [P]``            request
+``in_reset_o``           out    ``[P]``                  the port is in reset this cycle (``!req_rst_ni``)
+``reset_epoch_o``        out    ``[P][2]``               current reset epoch
+``drain_epoch_i``        in     ``[P]``                  drain epoch a handshake in this cycle takes
+``store_hs_o``           out    ``[P]``                  a ``WRITE`` or atomic handed over this cycle
+``discard_o``            out    ``[P][2][3]``            stores discarded from the queue this cycle, per drain epoch
+``room_i``               in     ``[P][4]``               free unreserved beats of each output queue
+``reserve_o``            out    ``[P]``                  a request of the port admitted this cycle
+``reserve_line_o``       out    ``[P]``                  it reserves 4 beats, else 1
+``new_valid_o``          out    ``[B]``                  bank candidate valid
+``new_req_o``            out    ``sau_l2_breq_t [B]``    bank candidate
+``new_accept_i``         in     ``[B]``                  the bank admits a candidate this cycle; independent of ``new_valid_o``
+``hazard_i``             in     ``sau_l2_hazard_t [B]``  data hazard: hold candidates of this pair at another line
+``done_i``               in     ``sau_l2_done_t [B]``    requests ended in each bank, for the epoch counts
+=======================  =====  =======================  =====================================================
+
+The checks of section 3.5 of the specification are made as the request
+enters its queue, and their status travels in ``sau_l2_breq_t.status``. An
+error request is never held by the hazard.
+
+2.2 Bank
+--------
+
+``sau_l2_bank`` has the parameter ``Bank`` (its index) besides ``Cfg``.
+
+=======================  =====  ===========================  =================================================
+Port                     Dir    Type                         Meaning
+=======================  =====  ===========================  =================================================
+``in_reset_i``           in     ``[P]``                      ports in reset
+``new_valid_i``          in     1                            new request offered
+``new_req_i``            in     ``sau_l2_breq_t``            new request
+``new_accept_o``         out    1                            no higher source takes this cycle and park credit is left
+``hazard_o``             out    ``sau_l2_hazard_t``          the compare stage's request when it may write
+``bout_o``               out    ``sau_l2_bout_t``            data-out stage response
+``done_o``               out    ``sau_l2_done_t``            data-out stage end of a request
+``inv_o``                out    ``sau_l2_inv_t [P]``         invalidation offered to each core port
+``inv_grant_i``          in     ``[P]``                      the offer to the port entered its slot this cycle
+``inv_ack_i``            in     ``sau_l2_inv_ack_t [P]``     an invalidation of this bank is gone
+``fill_req_o``           out    ``sau_l2_fill_req_t``        fill read request
+``fill_req_ready_i``     in     1                            taken this cycle
+``fill_beat_i``          in     ``sau_l2_fill_beat_t``       read beat for one of this bank's trackers
+``wb_o``                 out    ``sau_l2_wb_t``              victim line into a write-back buffer, always taken
+``wb_done_i``            in     ``sau_l2_wb_done_t``         write-back answered
+``walk_i``               in     ``sau_l2_walk_t``            walker step offered
+``walk_ready_o``         out    1                            the step is admitted this cycle
+``walk_result_o``        out    ``sau_l2_walk_result_t``     the step's decision
+``walk_busy_o``          out    1                            a tracker taken by a walker step is working
+``events_o``             out    ``sau_l2_events_t``          counter events of this cycle
+=======================  =====  ===========================  =================================================
+
+The bank keeps its own count of free write-back buffers, taken at the
+decision and returned by ``wb_done_i``, so ``wb_o`` always finds room.
+``bout_o`` and ``done_o`` are valid in the same data-out cycle. A request
+whose response is discarded still reports ``done_o``.
+
+Inside the bank, ``sau_l2_tag`` runs stages 0 to 3, ``sau_l2_data`` stages 4
+to 6, and ``sau_l2_track`` holds the trackers and the park buffer that the
+decision reads and updates. The decision hands ``sau_l2_dreq_t`` to the
+data path. Its ``offset`` field is address bits 5 to 2, ``set`` and ``way``
+locate the line, and ``tracker`` names the fill's gather buffer or the
+victim's write-back. The interface between ``sau_l2_tag`` and
+``sau_l2_track`` is described in section 3.
+
+2.3 Data path
+-------------
+
+``sau_l2_data`` has the parameters ``Cfg`` and ``Bank``.
+
+=======================  =====  ===========================  =================================================
+Port                     Dir    Type                         Meaning
+=======================  =====  ===========================  =================================================
+``dreq_i``               in     ``sau_l2_dreq_t``            request in the data-read stage
+``fill_tracker_o``       out    3                            tracker of the fill in the data-out stage
+``fill_data_i``          in     512                          that tracker's gathered line
+``bout_o``               out    ``sau_l2_bout_t``            response, data-out stage
+``done_o``               out    ``sau_l2_done_t``            request end, data-out stage
+``wb_o``                 out    ``sau_l2_wb_t``              victim line, data-out stage
+=======================  =====  ===========================  =================================================
+
+2.4 Responses
+-------------
+
+``sau_l2_resp`` has the type parameter ``rsp_t``.
+
+=======================  =====  ===========================  =================================================
+Port                     Dir    Type                         Meaning
+=======================  =====  ===========================  =================================================
+``in_reset_i``           in     ``[P]``                      ports in reset
+``reset_epoch_i``        in     ``[P][2]``                   current reset epochs
+``bout_i``               in     ``sau_l2_bout_t [B]``        responses of the banks' data-out stages
+``inv_i``                in     ``sau_l2_inv_t [B][P]``      invalidation offers
+``inv_grant_o``          out    ``[B][P]``                   offer taken into the port's slot
+``inv_ack_o``            out    ``sau_l2_inv_ack_t [B][P]``  invalidation gone
+``reserve_i``            in     ``[P]``                      reservation of an admitted request
+``reserve_line_i``       in     ``[P]``                      4 beats, else 1
+``room_o``               out    ``[P][4]``                   free unreserved beats
+``rsp_valid_o``          out    ``[P]``                      response beat valid
+``rsp_ready_i``          in     ``[P]``                      response beat ready
+``rsp_o``                out    ``rsp_t [P]``                response beat
+=======================  =====  ===========================  =================================================
+
+2.5 Drain
+---------
+
+=======================  =====  ===========================  =================================================
+Port                     Dir    Type                         Meaning
+=======================  =====  ===========================  =================================================
+``drain_req_i``          in     ``[P]``                      drain request level
+``drain_ack_o``          out    ``[P]``                      one-cycle acknowledgment
+``drain_epoch_o``        out    ``[P]``                      epoch of a handshake in this cycle
+``store_hs_i``           in     ``[P]``                      store handshakes
+``done_i``               in     ``sau_l2_done_t [B]``        request ends
+``discard_i``            in     ``[P][2][3]``                queue discards per epoch
+=======================  =====  ===========================  =================================================
+
+2.6 Memory port
+---------------
+
+``sau_l2_axi`` carries the ``m_axi_*`` ports of the top (section 9.1 of the
+specification) and the ports below.
+
+=======================  =====  ===========================  =================================================
+Port                     Dir    Type                         Meaning
+=======================  =====  ===========================  =================================================
+``fill_req_i``           in     ``sau_l2_fill_req_t [B]``    fill reads
+``fill_req_ready_o``     out    ``[B]``                      read taken into the AR register
+``fill_beat_o``          out    ``sau_l2_fill_beat_t [B]``   R beats routed to their bank
+``wb_i``                 in     ``sau_l2_wb_t [B]``          write-back buffer pushes
+``wb_done_o``            out    ``sau_l2_wb_done_t [B]``     B responses routed to their bank
+``bus_err_o``            out    ``sau_l2_bus_err_t``         a failed fill or write-back, once per burst
+=======================  =====  ===========================  =================================================
+
+2.7 Maintenance and registers
+-----------------------------
+
+``sau_l2_maint`` takes ``cmd_valid_i`` and ``cmd_i`` (``sau_l2_maint_e``) from
+the registers, drives ``busy_o`` and a one-cycle ``done_o``, and per bank
+``walk_o``, ``walk_ready_i``, ``walk_result_i`` and ``walk_busy_i``.
+``sau_l2_regs`` carries the APB ports, ``irq_o``, ``maint_cmd_valid_o``,
+``maint_cmd_o``, ``maint_busy_i``, ``maint_done_i``, ``bus_err_i`` and
+``events_i [B]``.
+
+3 Bank internals
+================
+
+This section is written with the bank's RTL.
