@@ -183,23 +183,16 @@ package sau_l2_pkg;
   // Address fields of the full block
   // ==========================================================================
   // Above the line offset come the bank, then the set, then the tag. The
-  // full block has bank [7:6], set [13:8] and an 18-bit tag [31:14].
+  // full block has bank [7:6], set [13:8] and an 18-bit tag [31:14]. The
+  // set starts at BankLsb + l2_bank_bits and the tag above the set.
   localparam int unsigned BankLsb = LineOffW;
 
-  function automatic int unsigned l2_bank_bits(sau_l2_cfg_t cfg);
-    return (cfg.num_banks > 1) ? $clog2(cfg.num_banks) : 0;
+  function automatic int unsigned l2_bank_bits(int unsigned num_banks);
+    return (num_banks > 1) ? $clog2(num_banks) : 0;
   endfunction
 
-  function automatic int unsigned l2_set_bits(sau_l2_cfg_t cfg);
-    return (cfg.sets_per_bank > 1) ? $clog2(cfg.sets_per_bank) : 0;
-  endfunction
-
-  function automatic int unsigned l2_set_lsb(sau_l2_cfg_t cfg);
-    return LineOffW + l2_bank_bits(cfg);
-  endfunction
-
-  function automatic int unsigned l2_tag_lsb(sau_l2_cfg_t cfg);
-    return l2_set_lsb(cfg) + l2_set_bits(cfg);
+  function automatic int unsigned l2_set_bits(int unsigned sets_per_bank);
+    return (sets_per_bank > 1) ? $clog2(sets_per_bank) : 0;
   endfunction
 
   // ==========================================================================
