@@ -537,6 +537,22 @@ Data               128    chunk 0 first
 ``WSTRB``          16     all ones
 =================  =====  ===================================================
 
+The port names are ``m_axi_`` followed by the AXI signal name in lower case
+and ``_o`` for an output or ``_i`` for an input: ``m_axi_awid_o``,
+``m_axi_awaddr_o``, ``m_axi_awlen_o``, ``m_axi_awsize_o``,
+``m_axi_awburst_o``, ``m_axi_awlock_o``, ``m_axi_awcache_o``,
+``m_axi_awprot_o``, ``m_axi_awqos_o``, ``m_axi_awvalid_o``,
+``m_axi_awready_i``, ``m_axi_wdata_o``, ``m_axi_wstrb_o``, ``m_axi_wlast_o``,
+``m_axi_wvalid_o``, ``m_axi_wready_i``, ``m_axi_bid_i``, ``m_axi_bresp_i``,
+``m_axi_bvalid_i``, ``m_axi_bready_o``, ``m_axi_arid_o``, ``m_axi_araddr_o``,
+``m_axi_arlen_o``, ``m_axi_arsize_o``, ``m_axi_arburst_o``,
+``m_axi_arlock_o``, ``m_axi_arcache_o``, ``m_axi_arprot_o``,
+``m_axi_arqos_o``, ``m_axi_arvalid_o``, ``m_axi_arready_i``,
+``m_axi_rid_i``, ``m_axi_rdata_i``, ``m_axi_rresp_i``, ``m_axi_rlast_i``,
+``m_axi_rvalid_i`` and ``m_axi_rready_o``. ``xLOCK`` is 1 bit, ``xCACHE``
+and ``xQOS`` 4 bits, ``xPROT`` and ``xSIZE`` 3 bits, ``xBURST`` and ``xRESP``
+2 bits.
+
 9.2 Reads and writes
 --------------------
 
