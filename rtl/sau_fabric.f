@@ -1,5 +1,6 @@
 rtl/sau_pkg.sv
 rtl/sau_ram_1r1w.sv
+rtl/sau_atomic_alu.sv
 rtl/sau_mem_lane.sv
 rtl/sau_mem_bank.sv
 rtl/sau_port_queue.sv

@@ -21,29 +21,10 @@ module sau_mem_lane
   // ==========================================================================
   // Sizes and types
   // ==========================================================================
-  localparam int unsigned Rows         = Cfg.words_per_bank / Cfg.lanes_per_bank;
-  localparam int unsigned RowAddrW     = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam int unsigned HalfW        = DataW / 2;
-  localparam int unsigned IdSpace      = 2 ** ReqIdW;
-  localparam int unsigned PrefixLevels = $clog2(DataW);
-
-  typedef enum logic [2:0] {
-    FN_ADD,
-    FN_AND,
-    FN_OR,
-    FN_XOR,
-    FN_SWAP,
-    FN_CAS,
-    FN_MIN,
-    FN_MAX
-  } alu_fn_e;
-
-  typedef struct packed {
-    alu_fn_e fn;
-    logic    is_signed;
-    logic    size64;
-    logic    upper;
-  } alu_ctrl_t;
+  localparam int unsigned Rows     = Cfg.words_per_bank / Cfg.lanes_per_bank;
+  localparam int unsigned RowAddrW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned HalfW    = DataW / 2;
+  localparam int unsigned IdSpace  = 2 ** ReqIdW;
 
   // ==========================================================================
   // Requester kills
@@ -59,49 +40,49 @@ module sau_mem_lane
   // Stage registers
   // ==========================================================================
   // Stage 1, the operation as accepted
-  logic                     s1_valid_q;
-  logic      [  ReqIdW-1:0] s1_req_id_q;
-  sau_op_e                  s1_op_q;
-  logic                     s1_size64_q;
-  logic                     s1_upper_q;
-  logic      [RowAddrW-1:0] s1_row_q;
-  logic      [   DataW-1:0] s1_data_q;
-  logic      [   DataW-1:0] s1_cmp_q;
+  logic                         s1_valid_q;
+  logic          [  ReqIdW-1:0] s1_req_id_q;
+  sau_op_e                      s1_op_q;
+  logic                         s1_size64_q;
+  logic                         s1_upper_q;
+  logic          [RowAddrW-1:0] s1_row_q;
+  logic          [   DataW-1:0] s1_data_q;
+  logic          [   DataW-1:0] s1_cmp_q;
 
   // Stage 2, operand select
-  logic                     s2_valid_q;
-  logic      [  ReqIdW-1:0] s2_req_id_q;
-  logic      [RowAddrW-1:0] s2_row_q;
-  alu_ctrl_t                s2_ctrl_q;
-  logic      [   DataW-1:0] s2_operand_q;
-  logic      [   DataW-1:0] s2_compare_q;
-  logic                     s2_match_exec_q;
-  logic                     s2_match_wb_q;
-  logic                     s2_match_written_q;
+  logic                         s2_valid_q;
+  logic          [  ReqIdW-1:0] s2_req_id_q;
+  logic          [RowAddrW-1:0] s2_row_q;
+  sau_alu_ctrl_t                s2_ctrl_q;
+  logic          [   DataW-1:0] s2_operand_q;
+  logic          [   DataW-1:0] s2_compare_q;
+  logic                         s2_match_exec_q;
+  logic                         s2_match_wb_q;
+  logic                         s2_match_written_q;
 
   // Stage 3, execute
-  logic                     s3_valid_q;
-  logic      [  ReqIdW-1:0] s3_req_id_q;
-  logic      [RowAddrW-1:0] s3_row_q;
-  alu_ctrl_t                s3_ctrl_q;
-  logic      [   DataW-1:0] s3_operand_q;
-  logic      [   DataW-1:0] s3_compare_q;
-  logic      [   DataW-1:0] s3_old_q;
+  logic                         s3_valid_q;
+  logic          [  ReqIdW-1:0] s3_req_id_q;
+  logic          [RowAddrW-1:0] s3_row_q;
+  sau_alu_ctrl_t                s3_ctrl_q;
+  logic          [   DataW-1:0] s3_operand_q;
+  logic          [   DataW-1:0] s3_compare_q;
+  logic          [   DataW-1:0] s3_old_q;
 
   // Write-back register, holding the word executed in the previous cycle,
   // which is written into the RAM in this cycle
-  logic                     wb_valid_q;
-  logic      [RowAddrW-1:0] wb_row_q;
-  logic      [   DataW-1:0] wb_word_q;
+  logic                         wb_valid_q;
+  logic          [RowAddrW-1:0] wb_row_q;
+  logic          [   DataW-1:0] wb_word_q;
 
   // Word written into the RAM at the previous edge
-  logic                     written_valid_q;
-  logic      [RowAddrW-1:0] written_row_q;
-  logic      [   DataW-1:0] written_word_q;
+  logic                         written_valid_q;
+  logic          [RowAddrW-1:0] written_row_q;
+  logic          [   DataW-1:0] written_word_q;
 
-  logic                     s1_live;
-  logic                     s2_live;
-  logic                     s3_live;
+  logic                         s1_live;
+  logic                         s2_live;
+  logic                         s3_live;
 
   assign s1_live = s1_valid_q && !in_reset_all[s1_req_id_q];
   assign s2_live = s2_valid_q && !in_reset_all[s2_req_id_q];
@@ -110,12 +91,12 @@ module sau_mem_lane
   // ==========================================================================
   // Stage 1 (a+1): read address, decode, forward match
   // ==========================================================================
-  alu_ctrl_t             s1_ctrl;
-  logic      [DataW-1:0] s1_operand;
-  logic      [DataW-1:0] s1_compare;
-  logic                  s1_match_exec;
-  logic                  s1_match_wb;
-  logic                  s1_match_written;
+  sau_alu_ctrl_t             s1_ctrl;
+  logic          [DataW-1:0] s1_operand;
+  logic          [DataW-1:0] s1_compare;
+  logic                      s1_match_exec;
+  logic                      s1_match_wb;
+  logic                      s1_match_written;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,47 +125,13 @@ module sau_mem_lane
   end
 
   // Operation decode
-  always_comb begin
-    s1_ctrl.is_signed = 1'b0;
-    s1_ctrl.size64    = s1_size64_q;
-    s1_ctrl.upper     = s1_upper_q;
-    case (s1_op_q)
-      OP_FETCH_ADD: s1_ctrl.fn = FN_ADD;
-      OP_FETCH_AND: s1_ctrl.fn = FN_AND;
-      OP_FETCH_OR:  s1_ctrl.fn = FN_OR;
-      OP_FETCH_XOR: s1_ctrl.fn = FN_XOR;
-      OP_SWAP:      s1_ctrl.fn = FN_SWAP;
-      OP_CAS:       s1_ctrl.fn = FN_CAS;
-      OP_SMIN: begin
-        s1_ctrl.fn        = FN_MIN;
-        s1_ctrl.is_signed = 1'b1;
-      end
-      OP_SMAX: begin
-        s1_ctrl.fn        = FN_MAX;
-        s1_ctrl.is_signed = 1'b1;
-      end
-      OP_UMIN:      s1_ctrl.fn = FN_MIN;
-      OP_UMAX:      s1_ctrl.fn = FN_MAX;
-      default:      s1_ctrl.fn = FN_ADD;
-    endcase
-  end
+  assign s1_ctrl = sau_alu_ctrl(s1_op_q, s1_size64_q, s1_upper_q);
 
   // Operand alignment
-  // A 32-bit operand sits in its own half with zeros in the other, so one
-  // 64-bit adder and comparator serve both sizes. The half merge drops what
-  // the other half computes.
-  always_comb begin
-    if (s1_size64_q) begin
-      s1_operand = s1_data_q;
-      s1_compare = s1_cmp_q;
-    end else if (s1_upper_q) begin
-      s1_operand = {s1_data_q[HalfW-1:0], {HalfW{1'b0}}};
-      s1_compare = {s1_cmp_q[HalfW-1:0], {HalfW{1'b0}}};
-    end else begin
-      s1_operand = {{HalfW{1'b0}}, s1_data_q[HalfW-1:0]};
-      s1_compare = {{HalfW{1'b0}}, s1_cmp_q[HalfW-1:0]};
-    end
-  end
+  // Placed here rather than in the ALU, so the execute loop sees registered
+  // operands.
+  assign s1_operand = sau_alu_place(s1_data_q, s1_size64_q, s1_upper_q);
+  assign s1_compare = sau_alu_place(s1_cmp_q, s1_size64_q, s1_upper_q);
 
   // Forward match
   // Matched here from registered rows, so stage 2 only has to qualify the
@@ -287,117 +234,13 @@ module sau_mem_lane
   // ==========================================================================
   // Stage 3 (a+3): execute, load the write-back register
   // ==========================================================================
-  logic             write_low;
-  logic             write_high;
-  logic [DataW-1:0] generate_bits  [PrefixLevels+1];
-  logic [DataW-1:0] propagate_bits [PrefixLevels+1];
-  logic [DataW-1:0] sum;
-  logic             less_low_unsigned;
-  logic             less_high_unsigned;
-  logic             less_low;
-  logic             less_high;
-  logic             equal_high;
-  logic             old_less;
-  logic             cas_hit;
-  logic [DataW-1:0] value;
-
-  assign write_low  = s3_ctrl_q.size64 || !s3_ctrl_q.upper;
-  assign write_high = s3_ctrl_q.size64 || s3_ctrl_q.upper;
-
-  // Parallel-prefix adder
-  // Written out as a Kogge-Stone network because synthesis maps a plain
-  // 64-bit add in this loop to a ripple chain, and the loop from s3_old_q
-  // back into s3_old_q has a single cycle. A 32-bit operation needs no cut
-  // between the halves: the upper one adds zero below, and the merge drops
-  // the upper half of the lower one.
-  always_comb begin
-    generate_bits[0]  = s3_old_q & s3_operand_q;
-    propagate_bits[0] = s3_old_q ^ s3_operand_q;
-
-    for (int unsigned level = 0; level < PrefixLevels; level++) begin
-      for (int unsigned index = 0; index < DataW; index++) begin
-        if (index >= (1 << level)) begin
-          generate_bits[level+1][index] = generate_bits[level][index] ||
-              (propagate_bits[level][index] && generate_bits[level][index-(1<<level)]);
-          propagate_bits[level+1][index] = propagate_bits[level][index] &&
-              propagate_bits[level][index-(1<<level)];
-        end else begin
-          generate_bits[level+1][index]  = generate_bits[level][index];
-          propagate_bits[level+1][index] = propagate_bits[level][index];
-        end
-      end
-    end
-
-    sum = propagate_bits[0] ^ {generate_bits[PrefixLevels][DataW-2:0], 1'b0};
-  end
-
-  // Unsigned half compare
-  // Reduced as a tree of (greater, equal) pairs, from bit pairs up to the
-  // whole half. A plain compare in this loop is mapped to a ripple chain.
-  function automatic logic half_less(logic [HalfW-1:0] left, logic [HalfW-1:0] right);
-    logic [HalfW-1:0] greater;
-    logic [HalfW-1:0] equal;
-
-    greater = left & ~right;
-    equal   = ~(left ^ right);
-    for (int unsigned span = 1; span < HalfW; span *= 2) begin
-      for (int unsigned index = 0; index + span < HalfW; index += 2 * span) begin
-        greater[index] = greater[index+span] || (equal[index+span] && greater[index]);
-        equal[index]   = equal[index+span] && equal[index];
-      end
-    end
-    return !greater[0] && !equal[0];
-  endfunction
-
-  // Compare by halves
-  // The 64-bit order is the upper half's order, signed or not, then the
-  // unsigned order of the lower half.
-  assign less_low_unsigned  = half_less(s3_old_q[HalfW-1:0], s3_operand_q[HalfW-1:0]);
-  assign less_high_unsigned = half_less(s3_old_q[DataW-1:HalfW], s3_operand_q[DataW-1:HalfW]);
-  assign equal_high         = s3_old_q[DataW-1:HalfW] == s3_operand_q[DataW-1:HalfW];
-
-  always_comb begin
-    less_low  = less_low_unsigned;
-    less_high = less_high_unsigned;
-    if (s3_ctrl_q.is_signed && (s3_old_q[HalfW-1] != s3_operand_q[HalfW-1])) begin
-      less_low = s3_old_q[HalfW-1];
-    end
-    if (s3_ctrl_q.is_signed && (s3_old_q[DataW-1] != s3_operand_q[DataW-1])) begin
-      less_high = s3_old_q[DataW-1];
-    end
-  end
-
-  always_comb begin
-    if (s3_ctrl_q.size64) begin
-      old_less = less_high || (equal_high && less_low_unsigned);
-    end else if (s3_ctrl_q.upper) begin
-      old_less = less_high;
-    end else begin
-      old_less = less_low;
-    end
-  end
-
-  assign cas_hit = (!write_low || (s3_old_q[HalfW-1:0] == s3_compare_q[HalfW-1:0])) &&
-                   (!write_high || (s3_old_q[DataW-1:HalfW] == s3_compare_q[DataW-1:HalfW]));
-
-  // Function select
-  always_comb begin
-    case (s3_ctrl_q.fn)
-      FN_ADD:  value = sum;
-      FN_AND:  value = s3_old_q & s3_operand_q;
-      FN_OR:   value = s3_old_q | s3_operand_q;
-      FN_XOR:  value = s3_old_q ^ s3_operand_q;
-      FN_SWAP: value = s3_operand_q;
-      FN_CAS:  value = cas_hit ? s3_operand_q : s3_old_q;
-      FN_MIN:  value = old_less ? s3_old_q : s3_operand_q;
-      FN_MAX:  value = old_less ? s3_operand_q : s3_old_q;
-      default: value = s3_old_q;
-    endcase
-  end
-
-  // Half merge
-  assign new_word[HalfW-1:0]     = write_low ? value[HalfW-1:0] : s3_old_q[HalfW-1:0];
-  assign new_word[DataW-1:HalfW] = write_high ? value[DataW-1:HalfW] : s3_old_q[DataW-1:HalfW];
+  sau_atomic_alu u_alu (
+    .ctrl_i   (s3_ctrl_q),
+    .old_i    (s3_old_q),
+    .operand_i(s3_operand_q),
+    .compare_i(s3_compare_q),
+    .word_o   (new_word)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

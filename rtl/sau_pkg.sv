@@ -161,6 +161,73 @@ package sau_pkg;
   } sau_op_e;
 
   // ==========================================================================
+  // Atomic ALU
+  // ==========================================================================
+  typedef enum logic [2:0] {
+    ALU_ADD,
+    ALU_AND,
+    ALU_OR,
+    ALU_XOR,
+    ALU_SWAP,
+    ALU_CAS,
+    ALU_MIN,
+    ALU_MAX
+  } sau_alu_fn_e;
+
+  typedef struct packed {
+    sau_alu_fn_e fn;
+    logic        is_signed;
+    logic        size64;
+    logic        upper;
+  } sau_alu_ctrl_t;
+
+  // Control from an opcode
+  // Values outside 5'h00 to 5'h09 give an add. No decoder issues them.
+  function automatic sau_alu_ctrl_t sau_alu_ctrl(logic [4:0] op, logic size64, logic upper);
+    sau_alu_ctrl_t ctrl;
+
+    ctrl.is_signed = 1'b0;
+    ctrl.size64    = size64;
+    ctrl.upper     = upper;
+    case (op)
+      OP_FETCH_ADD: ctrl.fn = ALU_ADD;
+      OP_FETCH_AND: ctrl.fn = ALU_AND;
+      OP_FETCH_OR:  ctrl.fn = ALU_OR;
+      OP_FETCH_XOR: ctrl.fn = ALU_XOR;
+      OP_SWAP:      ctrl.fn = ALU_SWAP;
+      OP_CAS:       ctrl.fn = ALU_CAS;
+      OP_SMIN: begin
+        ctrl.fn        = ALU_MIN;
+        ctrl.is_signed = 1'b1;
+      end
+      OP_SMAX: begin
+        ctrl.fn        = ALU_MAX;
+        ctrl.is_signed = 1'b1;
+      end
+      OP_UMIN:      ctrl.fn = ALU_MIN;
+      OP_UMAX:      ctrl.fn = ALU_MAX;
+      default:      ctrl.fn = ALU_ADD;
+    endcase
+    return ctrl;
+  endfunction
+
+  // Operand placement
+  // The ALU takes a 32-bit operand or compare value in the half that it
+  // operates on, with zeros in the other half, because the upper half of a
+  // 32-bit add shares the 64-bit carry chain. A request carries the value in
+  // its low half.
+  function automatic logic [DataW-1:0] sau_alu_place(logic [DataW-1:0] value, logic size64,
+                                                     logic upper);
+    if (size64) begin
+      return value;
+    end else if (upper) begin
+      return {value[DataW/2-1:0], {(DataW / 2) {1'b0}}};
+    end else begin
+      return {{(DataW / 2) {1'b0}}, value[DataW/2-1:0]};
+    end
+  endfunction
+
+  // ==========================================================================
   // Status codes
   // ==========================================================================
   typedef enum logic [3:0] {
