@@ -11,7 +11,8 @@ include tools/pnr_dispatch.mk
 BUILD        ?= build
 VERILATOR    ?= verilator
 SLANG        ?= slang
-SIM_FILES    := rtl/asap7/fakeregfile_128x64.sv
+SIM_FILES    := rtl/asap7/fakeregfile_128x64.sv rtl/asap7/fakeregfile_64x64.sv rtl/asap7/fakeram7_256x256.sv \
+                rtl/asap7/fakeram7_64x256.sv
 UNITS        := mem_lane lock_bank drain ingress doorbell fairness resp fabric_if dispatch_queue
 
 # Every Verilator test build is a coverage build and starts from random

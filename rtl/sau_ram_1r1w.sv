@@ -30,7 +30,48 @@ module sau_ram_1r1w #(
   localparam int unsigned MacroWidth    = 64;
   localparam int unsigned MacroAddrW    = 7;
 
-  if (UseMacro) begin : g_macro
+  // A 64-row array takes the smaller macro, tiled by width only
+  localparam int unsigned ShallowDepth  = 64;
+  localparam bit          UseShallow    = UseMacro && (Depth == ShallowDepth);
+
+  if (UseShallow) begin : g_shallow_macro
+
+    // ========================================================================
+    // 64-row register-file macros, tiled by width
+    // ========================================================================
+    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned PadW    = Columns * MacroWidth;
+
+    logic [PadW-1:0] wr_data_padded;
+    logic [PadW-1:0] rd_data_padded;
+
+    always_comb begin
+      wr_data_padded            = '0;
+      wr_data_padded[Width-1:0] = wr_data_i;
+    end
+
+    for (genvar column = 0; column < Columns; column++) begin : g_column
+      fakeregfile_64x64 u_macro (
+        .rclk     (clk_i),
+        .wclk     (clk_i),
+        .rdata_out(rd_data_padded[column*MacroWidth+:MacroWidth]),
+        .wen_in   (wr_en_i),
+        .ren_in   (rd_en_i),
+        .raddr_in (rd_addr_i),
+        .waddr_in (wr_addr_i),
+        .wdata_in (wr_data_padded[column*MacroWidth+:MacroWidth]),
+        .wmask_in ({MacroWidth{1'b1}})
+      );
+    end
+
+    assign rd_data_o = rd_data_padded[Width-1:0];
+
+    if (PadW > Width) begin : g_pad_unused
+      logic unused_pad;
+      assign unused_pad = ^rd_data_padded[PadW-1:Width];
+    end
+
+  end else if (UseMacro) begin : g_macro
 
     // ========================================================================
     // Register-file macros, tiled by depth and width
@@ -49,7 +90,7 @@ module sau_ram_1r1w #(
     logic [      PadW-1:0] rd_data_padded;
 
     if ((Depth % MacroDepth) != 0) begin : g_bad_depth
-      $error("sau_ram_1r1w: a macro-mapped depth must be a multiple of 128");
+      $error("sau_ram_1r1w: a macro-mapped depth must be 64 or a multiple of 128");
     end
 
     assign rd_row = rd_addr_i[MacroAddrW-1:0];
