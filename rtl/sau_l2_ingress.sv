@@ -1,0 +1,585 @@
+// ============================================================================
+// sau_l2_ingress.sv
+// L2 port queues, checks and bank arbitration
+// ============================================================================
+module sau_l2_ingress
+  import sau_l2_pkg::*;
+#(
+  parameter sau_l2_cfg_t Cfg   = L2FullCfg,
+  parameter type         req_t = sau_l2_req_t,
+
+  localparam int unsigned NumPorts = Cfg.num_ports,
+  localparam int unsigned NumBanks = Cfg.num_banks,
+  localparam int unsigned RoomW    = 4,
+  localparam int unsigned DiscardW = 3
+) (
+  input logic clk_i,
+  // Assertions sample the reset as their disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Request ports
+  input  logic [NumPorts-1:0] req_rst_ni,
+  input  logic [NumPorts-1:0] req_valid_i,
+  output logic [NumPorts-1:0] req_ready_o,
+  input  req_t [NumPorts-1:0] req_i,
+
+  // Port resets
+  output logic [NumPorts-1:0]                  in_reset_o,
+  output logic [NumPorts-1:0][ResetEpochW-1:0] reset_epoch_o,
+
+  // Drain counts
+  input  logic [NumPorts-1:0]                    drain_epoch_i,
+  output logic [NumPorts-1:0]                    store_hs_o,
+  output logic [NumPorts-1:0][1:0][DiscardW-1:0] discard_o,
+
+  // Output queue reservation
+  input  logic [NumPorts-1:0][RoomW-1:0] room_i,
+  output logic [NumPorts-1:0]            reserve_o,
+  output logic [NumPorts-1:0]            reserve_line_o,
+
+  // Bank candidates
+  output logic           [NumBanks-1:0] new_valid_o,
+  output sau_l2_breq_t   [NumBanks-1:0] new_req_o,
+  input  logic           [NumBanks-1:0] new_accept_i,
+  input  sau_l2_hazard_t [NumBanks-1:0] hazard_i,
+  input  sau_l2_done_t   [NumBanks-1:0] done_i
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int unsigned Depth = Cfg.port_queue_depth;
+  localparam int unsigned RingDepth = Depth - 1;
+  localparam int unsigned RingPtrW = (RingDepth > 1) ? $clog2(RingDepth) : 1;
+  localparam int unsigned RingCountW = $clog2(RingDepth + 1);
+  localparam int unsigned QueueCountW = $clog2(Depth + 1);
+  localparam int unsigned BankBits = l2_bank_bits(NumBanks);
+  localparam int unsigned PairBit = BankLsb + BankBits;
+  localparam int unsigned NumEpochs = 1 << ResetEpochW;
+  localparam int unsigned FlightW = $clog2(Cfg.out_queue_beats + 1);
+  localparam int unsigned DoneSumW = $clog2(NumBanks + 1);
+  localparam int unsigned LineBeats = BeatsPerLine;
+
+  localparam logic [L2AddrW-1:0] BankMask = L2AddrW'(NumBanks - 1);
+
+  // A queued request: the port's transfer after its checks, with the drain
+  // epoch of its handshake
+  typedef struct packed {
+    sau_l2_op_e         op;
+    logic [L2TagW-1:0]  tag;
+    logic [L2AddrW-1:0] addr;
+    logic               size64;
+    logic [MaskW-1:0]   mask;
+    logic [ChunkW-1:0]  data;
+    logic               keep;
+    sau_l2_status_e     status;
+    logic               drain_epoch;
+  } entry_t;
+
+  function automatic logic [BankW-1:0] bank_of(logic [L2AddrW-1:0] addr);
+    return BankW'((addr >> BankLsb) & BankMask);
+  endfunction
+
+  function automatic logic pair_of(logic [L2AddrW-1:0] addr);
+    return (Cfg.sets_per_bank > 1) ? addr[PairBit] : 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Configuration checks
+  // ==========================================================================
+  if (Depth < 2 || Depth > (1 << DiscardW) - 1) begin : g_cfg_depth
+    $error("port_queue_depth %0d is outside 2 to %0d", Depth, (1 << DiscardW) - 1);
+  end
+
+  if (NumBanks < 1 || NumBanks > (1 << BankW) || (NumBanks & (NumBanks - 1)) != 0)
+  begin : g_cfg_banks
+    $error("num_banks %0d is not a power of two up to %0d", NumBanks, 1 << BankW);
+  end
+
+  if (NumPorts > (1 << PortW) || Cfg.num_cores > NumPorts) begin : g_cfg_ports
+    $error("num_ports %0d or num_cores %0d does not fit", NumPorts, Cfg.num_cores);
+  end
+
+  if (Cfg.out_queue_beats < LineBeats || Cfg.out_queue_beats >= (1 << RoomW)) begin : g_cfg_room
+    $error("out_queue_beats %0d does not fit the room field", Cfg.out_queue_beats);
+  end
+
+  // ==========================================================================
+  // Port queues
+  // ==========================================================================
+  // Each queue is a head register and a ring of Depth - 1 entries behind it.
+  // The head feeds the bank arbiters straight from flops, and its bank,
+  // line size, pair bit and error flag are decoded on the way in.
+  logic   [NumPorts-1:0]               pop;
+  logic   [NumPorts-1:0]               in_reset;
+  logic   [NumPorts-1:0][NumBanks-1:0] head_for_bank;
+  logic   [NumPorts-1:0]               head_line;
+  logic   [NumPorts-1:0]               head_pair;
+  logic   [NumPorts-1:0]               head_ok;
+  entry_t [NumPorts-1:0]               head;
+
+  assign in_reset   = ~req_rst_ni;
+  assign in_reset_o = in_reset;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    localparam bit IsCore = p < Cfg.num_cores;
+
+    // ------------------------------------------------------------------------
+    // Checks
+    // ------------------------------------------------------------------------
+    entry_t entry_in;
+    logic   misaligned;
+    logic   push;
+    logic   is_store_in;
+
+    assign misaligned = req_i[p].size64 ? (req_i[p].addr[2:0] != '0) : (req_i[p].addr[1:0] != '0);
+
+    always_comb begin
+      entry_in.op          = sau_l2_op_e'(req_i[p].op);
+      entry_in.tag         = req_i[p].tag;
+      entry_in.addr        = req_i[p].addr;
+      entry_in.size64      = req_i[p].size64;
+      entry_in.mask        = req_i[p].mask;
+      entry_in.data        = req_i[p].data;
+      entry_in.keep        = IsCore && req_i[p].keep && (req_i[p].op == L2_WRITE);
+      entry_in.drain_epoch = drain_epoch_i[p];
+
+      if (!l2_is_known(req_i[p].op)) begin
+        entry_in.status = L2_ST_BAD_OP;
+      end else if (l2_is_atomic(req_i[p].op) && misaligned) begin
+        entry_in.status = L2_ST_MISALIGNED;
+      end else if ((req_i[p].op inside {L2_READ, L2_WRITE}) && (req_i[p].mask == '0)) begin
+        entry_in.status = L2_ST_EMPTY_MASK;
+      end else begin
+        entry_in.status = L2_ST_OK;
+      end
+    end
+
+    assign push          = req_valid_i[p] && req_ready_o[p];
+    assign is_store_in   = l2_is_store(req_i[p].op);
+    assign store_hs_o[p] = push && is_store_in;
+
+    // ------------------------------------------------------------------------
+    // Ring behind the head
+    // ------------------------------------------------------------------------
+    entry_t [ RingDepth-1:0] ring_q;
+    logic   [ RingDepth-1:0] ring_valid_q;
+    logic   [ RingDepth-1:0] ring_store_q;
+    logic   [ RingDepth-1:0] ring_epoch_q;
+    logic   [  RingPtrW-1:0] read_ptr_q;
+    logic   [  RingPtrW-1:0] write_ptr_q;
+    logic   [RingCountW-1:0] ring_count_q;
+    logic                    head_valid_q;
+    logic                    ring_push;
+    logic                    ring_pop;
+
+    function automatic logic [RingPtrW-1:0] next_ptr(logic [RingPtrW-1:0] ptr);
+      return (ptr == RingPtrW'(RingDepth - 1)) ? '0 : ptr + 1'b1;
+    endfunction
+
+    // A push goes to the head when the head is empty or leaves with nothing
+    // behind it.
+    assign ring_pop  = pop[p] && (ring_count_q != '0);
+    assign ring_push = push && head_valid_q && !(pop[p] && (ring_count_q == '0));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_valid_q <= '0;
+        ring_store_q <= '0;
+        ring_epoch_q <= '0;
+        read_ptr_q   <= '0;
+        write_ptr_q  <= '0;
+        ring_count_q <= '0;
+      end else if (in_reset[p]) begin
+        ring_valid_q <= '0;
+        read_ptr_q   <= '0;
+        write_ptr_q  <= '0;
+        ring_count_q <= '0;
+      end else begin
+        if (ring_pop) begin
+          ring_valid_q[read_ptr_q] <= 1'b0;
+          read_ptr_q               <= next_ptr(read_ptr_q);
+        end
+        if (ring_push) begin
+          ring_valid_q[write_ptr_q] <= 1'b1;
+          ring_store_q[write_ptr_q] <= is_store_in;
+          ring_epoch_q[write_ptr_q] <= drain_epoch_i[p];
+          write_ptr_q               <= next_ptr(write_ptr_q);
+        end
+        ring_count_q <= ring_count_q + RingCountW'(ring_push) - RingCountW'(ring_pop);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ring_push) begin
+        ring_q[write_ptr_q] <= entry_in;
+      end
+    end
+
+    // Oldest ring entry, selected over the used entries only
+    entry_t ring_head;
+    logic   ring_head_store;
+
+    always_comb begin
+      ring_head       = '0;
+      ring_head_store = 1'b0;
+      for (int unsigned i = 0; i < RingDepth; i++) begin
+        if (read_ptr_q == RingPtrW'(i)) begin
+          ring_head       = ring_head | ring_q[i];
+          ring_head_store = ring_head_store | ring_store_q[i];
+        end
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Head
+    // ------------------------------------------------------------------------
+    logic   [NumBanks-1:0] head_for_bank_q;
+    logic                  head_store_q;
+    logic                  head_epoch_q;
+    entry_t                head_q;
+    logic                  head_line_q;
+    logic                  head_pair_q;
+    logic                  head_ok_q;
+
+    logic                  head_load;
+    logic                  head_valid_d;
+    entry_t                head_d;
+    logic                  head_store_d;
+    logic   [NumBanks-1:0] head_for_bank_d;
+
+    // The pop arrives late from the bank arbiters, so both next heads are
+    // formed before it and it drives only the final select.
+    always_comb begin
+      head_load    = 1'b0;
+      head_valid_d = head_valid_q;
+      head_d       = head_q;
+      head_store_d = head_store_q;
+      if (pop[p] && (ring_count_q != '0)) begin
+        head_load    = 1'b1;
+        head_d       = ring_head;
+        head_store_d = ring_head_store;
+      end else if ((pop[p] || !head_valid_q) && push) begin
+        head_load    = 1'b1;
+        head_valid_d = 1'b1;
+        head_d       = entry_in;
+        head_store_d = is_store_in;
+      end else if (pop[p]) begin
+        head_valid_d = 1'b0;
+      end
+    end
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank_flag
+      assign head_for_bank_d[b] = head_valid_d && (bank_of(head_d.addr) == BankW'(b));
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q    <= 1'b0;
+        head_for_bank_q <= '0;
+        head_store_q    <= 1'b0;
+        head_epoch_q    <= 1'b0;
+      end else if (in_reset[p]) begin
+        head_valid_q    <= 1'b0;
+        head_for_bank_q <= '0;
+      end else begin
+        head_valid_q    <= head_valid_d;
+        head_for_bank_q <= head_for_bank_d;
+        if (head_load) begin
+          head_store_q <= head_store_d;
+          head_epoch_q <= head_d.drain_epoch;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (head_load) begin
+        head_q      <= head_d;
+        head_line_q <= head_d.op == L2_READ_LINE;
+        head_pair_q <= pair_of(head_d.addr);
+        head_ok_q   <= head_d.status == L2_ST_OK;
+      end
+    end
+
+    assign head_for_bank[p] = head_for_bank_q;
+    assign head[p]          = head_q;
+    assign head_line[p]     = head_line_q;
+    assign head_pair[p]     = head_pair_q;
+    assign head_ok[p]       = head_ok_q;
+
+    // ------------------------------------------------------------------------
+    // Queue discards
+    // ------------------------------------------------------------------------
+    always_comb begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        discard_o[p][e] = '0;
+        if (in_reset[p]) begin
+          discard_o[p][e] = DiscardW'(head_valid_q && head_store_q && (head_epoch_q == e[0]));
+          for (int unsigned i = 0; i < RingDepth; i++) begin
+            discard_o[p][e] += DiscardW'(ring_valid_q[i] && ring_store_q[i]
+                                         && (ring_epoch_q[i] == e[0]));
+          end
+        end
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Reset epoch and requests in flight
+    // ------------------------------------------------------------------------
+    // Admitted requests are counted per reset epoch until their bank reports
+    // them done. The reservation of output beats bounds the total in flight.
+    logic                                 reset_seen_q;
+    logic [ResetEpochW-1:0]               epoch_q;
+    logic [  NumEpochs-1:0][ FlightW-1:0] flight_q;
+    logic [ResetEpochW-1:0]               epoch_d;
+    logic [  NumEpochs-1:0][ FlightW-1:0] flight_d;
+    logic [  NumEpochs-1:0][DoneSumW-1:0] done_count;
+
+    assign epoch_d = epoch_q + ResetEpochW'(in_reset[p] && !reset_seen_q);
+
+    always_comb begin
+      for (int unsigned e = 0; e < NumEpochs; e++) begin
+        done_count[e] = '0;
+        for (int unsigned b = 0; b < NumBanks; b++) begin
+          done_count[e] += DoneSumW'(done_i[b].valid && (done_i[b].port == PortW'(p))
+                                     && (done_i[b].reset_epoch == ResetEpochW'(e)));
+        end
+        flight_d[e] = flight_q[e] + FlightW'(pop[p] && (epoch_q == ResetEpochW'(e)))
+                    - FlightW'(done_count[e]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reset_seen_q <= 1'b0;
+        epoch_q      <= '0;
+        flight_q     <= '0;
+      end else begin
+        reset_seen_q <= in_reset[p];
+        epoch_q      <= epoch_d;
+        flight_q     <= flight_d;
+      end
+    end
+
+    assign reset_epoch_o[p] = epoch_q;
+
+    // ------------------------------------------------------------------------
+    // Ready
+    // ------------------------------------------------------------------------
+    // Ready is registered from the next queue fill and the in-flight count
+    // of the epoch that the next port reset would enter, and then gated by
+    // the port reset level.
+    logic                   ready_q;
+    logic [QueueCountW-1:0] count_d;
+    logic                   room_d;
+    logic                   epoch_free_d;
+
+    assign count_d = in_reset[p] ? '0
+                   : QueueCountW'(head_valid_d) + QueueCountW'(ring_count_q)
+                     + QueueCountW'(ring_push) - QueueCountW'(ring_pop);
+    assign room_d = count_d < QueueCountW'(Depth);
+    assign epoch_free_d = flight_d[epoch_d+1'b1] == '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_q <= 1'b0;
+      end else begin
+        ready_q <= room_d && epoch_free_d;
+      end
+    end
+
+    assign req_ready_o[p] = ready_q && req_rst_ni[p];
+  end
+
+  // ==========================================================================
+  // Bank arbitration
+  // ==========================================================================
+  // A port competes for its head's bank unless it is in reset, its output
+  // queue lacks room for the response, or the bank's data hazard holds it.
+  logic [NumPorts-1:0]               room_ok;
+  logic [NumBanks-1:0][NumPorts-1:0] held;
+  logic [NumBanks-1:0][NumPorts-1:0] request;
+  logic [NumBanks-1:0][NumPorts-1:0] grant;
+  logic [NumBanks-1:0]               admit;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      room_ok[p] = head_line[p] ? (room_i[p] >= RoomW'(LineBeats)) : (room_i[p] != '0);
+    end
+
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        held[b][p] = hazard_i[b].valid && head_ok[p] && (head_pair[p] == hazard_i[b].pair)
+            && (head[p].addr[L2AddrW-1:LineOffW] != hazard_i[b].line);
+        request[b][p] = head_for_bank[p][b] && !in_reset[p] && room_ok[p] && !held[b][p];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    // Round robin from the port after the last one admitted. All ones and
+    // all zeros both start the search at port 0.
+    logic [NumPorts-1:0] mask_q;
+    logic [NumPorts-1:0] masked;
+    logic [NumPorts-1:0] after;
+    logic [NumPorts-1:0] wrapped;
+
+    assign masked         = request[b] & mask_q;
+    assign after          = masked & (~masked + 1'b1);
+    assign wrapped        = request[b] & (~request[b] + 1'b1);
+    assign grant[b]       = (masked != '0) ? after : wrapped;
+
+    assign new_valid_o[b] = request[b] != '0;
+    assign admit[b]       = new_valid_o[b] && new_accept_i[b];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mask_q <= '1;
+      end else if (admit[b]) begin
+        mask_q <= ~(grant[b] | (grant[b] - 1'b1));
+      end
+    end
+
+    // Candidate select
+    always_comb begin
+      sau_l2_breq_t pick;
+
+      pick = '0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (grant[b][p]) begin
+          pick.port        = pick.port | PortW'(p);
+          pick.tag         = pick.tag | head[p].tag;
+          pick.op          = sau_l2_op_e'(pick.op | head[p].op);
+          pick.addr        = pick.addr | head[p].addr;
+          pick.size64      = pick.size64 | head[p].size64;
+          pick.mask        = pick.mask | head[p].mask;
+          pick.data        = pick.data | head[p].data;
+          pick.keep        = pick.keep | head[p].keep;
+          pick.status      = sau_l2_status_e'(pick.status | head[p].status);
+          pick.drain_epoch = pick.drain_epoch | head[p].drain_epoch;
+          pick.reset_epoch = pick.reset_epoch | reset_epoch_o[p];
+        end
+      end
+      new_req_o[b] = pick;
+    end
+  end
+
+  // ==========================================================================
+  // Admission
+  // ==========================================================================
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      pop[p] = 1'b0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        pop[p] = pop[p] || (grant[b][p] && new_accept_i[b]);
+      end
+      reserve_o[p]      = pop[p];
+      reserve_line_o[p] = pop[p] && head_line[p];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // Each bit flags one port or bank.
+  logic [NumPorts-1:0] bad_pop;
+  logic [NumPorts-1:0] bad_count;
+  logic [NumPorts-1:0] bad_flight;
+  logic [NumPorts-1:0] bad_grant_bank;
+  logic [NumBanks-1:0] bad_grant;
+  logic [NumBanks-1:0] bad_held;
+  logic [NumBanks-1:0] bad_port;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_check
+    logic [ NumBanks-1:0] granted;
+    logic [NumEpochs-1:0] flight_low;
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      assign granted[b] = grant[b][p];
+    end
+
+    for (genvar e = 0; e < NumEpochs; e++) begin : g_epoch
+      assign flight_low[e] = 32'(g_port[p].flight_q[e]) + 32'(pop[p] && g_port[p].epoch_q == e)
+                           < 32'(g_port[p].done_count[e]);
+    end
+
+    assign bad_pop[p] = pop[p] && (!g_port[p].head_valid_q || in_reset[p]);
+    assign bad_count[p] = 32'(g_port[p].head_valid_q) + 32'(g_port[p].ring_count_q) > Depth
+                       || (g_port[p].ring_count_q != '0 && !g_port[p].head_valid_q)
+                       || (g_port[p].ring_valid_q != '0) != (g_port[p].ring_count_q != '0);
+    assign bad_flight[p] = flight_low != '0;
+    assign bad_grant_bank[p] = !$onehot0(granted);
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
+    assign bad_grant[b] = !$onehot0(
+        grant[b]
+    ) || ((grant[b] & ~request[b]) != '0) || ((request[b] != '0) && (grant[b] == '0));
+    assign bad_held[b] = (grant[b] & held[b]) != '0;
+    always_comb begin
+      bad_port[b] = 1'b0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        bad_port[b] = bad_port[b] || (grant[b][p] && (new_req_o[b].port != PortW'(p)));
+      end
+    end
+  end
+
+  assert property (bad_pop == '0)
+  else $error("pop of an empty queue or of a port in reset: %h", bad_pop);
+
+  assert property (bad_count == '0)
+  else $error("queue count out of range: %h", bad_count);
+
+  assert property (bad_flight == '0)
+  else $error("request done that was not in flight: %h", bad_flight);
+
+  assert property (bad_grant_bank == '0)
+  else $error("port admitted by two banks in one cycle: %h", bad_grant_bank);
+
+  assert property (bad_grant == '0)
+  else $error("bank arbiter grant not one-hot over its requests: %h", bad_grant);
+
+  assert property (bad_held == '0)
+  else $error("candidate admitted while held by the data hazard: %h", bad_held);
+
+  assert property (bad_port == '0)
+  else $error("candidate carries another port: %h", bad_port);
+
+  assert property ((req_valid_i & req_ready_o & in_reset) == '0)
+  else $error("handshake on a port in reset");
+
+  assert property ((reserve_o & ~req_rst_ni) == '0)
+  else $error("reservation for a port in reset");
+
+  assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni |-> req_ready_o == '0)
+  else $error("ready during the block reset");
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_props
+    assert property (reserve_o[p] |-> room_i[p] >= (reserve_line_o[p] ? RoomW'(LineBeats) : RoomW'(1)))
+    else $error("port %0d admitted without room for its response", p);
+
+    assert property (in_reset[p] |=> !g_port[p].head_valid_q && g_port[p].ring_count_q == '0)
+    else $error("port %0d queue not emptied by its reset", p);
+
+    assert property (in_reset[p] && !g_port[p].reset_seen_q |=> reset_epoch_o[p] == $past(
+        reset_epoch_o[p]
+    ) + 1'b1)
+    else $error("port %0d reset epoch did not advance", p);
+
+    assert property (g_port[p].head_valid_q && !pop[p] && !in_reset[p] |=>
+        g_port[p].head_q == $past(
+        g_port[p].head_q
+    ))
+    else $error("port %0d head changed without a pop", p);
+  end
+`endif
+
+endmodule
