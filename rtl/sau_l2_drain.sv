@@ -1,0 +1,183 @@
+// ============================================================================
+// sau_l2_drain.sv
+// L2 drain epochs, store counts and acknowledgments
+// ============================================================================
+module sau_l2_drain
+  import sau_l2_pkg::*;
+#(
+  parameter sau_l2_cfg_t Cfg = L2FullCfg,
+
+  localparam int unsigned NumPorts = Cfg.num_ports,
+  localparam int unsigned NumBanks = Cfg.num_banks,
+  localparam int unsigned DiscardW = 3
+) (
+  input logic clk_i,
+  // Assertions sample the reset as their disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Drain handshake
+  input  logic [NumPorts-1:0] drain_req_i,
+  output logic [NumPorts-1:0] drain_ack_o,
+
+  // Store counts
+  output logic         [NumPorts-1:0]                    drain_epoch_o,
+  input  logic         [NumPorts-1:0]                    store_hs_i,
+  input  sau_l2_done_t [NumBanks-1:0]                    done_i,
+  input  logic         [NumPorts-1:0][1:0][DiscardW-1:0] discard_i
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  // Stores of one port are either queued or admitted, and admitted requests
+  // hold reserved output beats, which bounds each count.
+  localparam int unsigned MaxStores = Cfg.port_queue_depth + Cfg.out_queue_beats;
+  localparam int unsigned StoreW = $clog2(MaxStores + 1);
+  localparam int unsigned DoneSumW = $clog2(NumBanks + 1);
+  localparam int unsigned SumW = StoreW + 1;
+
+  // ==========================================================================
+  // Configuration checks
+  // ==========================================================================
+  if (NumPorts > (1 << PortW)) begin : g_cfg_ports
+    $error("num_ports %0d does not fit the port field", NumPorts);
+  end
+
+  if (Cfg.port_queue_depth >= (1 << DiscardW)) begin : g_cfg_depth
+    $error("port_queue_depth %0d does not fit the discard field", Cfg.port_queue_depth);
+  end
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    logic                     req_seen_q;
+    logic                     epoch_q;
+    logic [1:0][  StoreW-1:0] count_q;
+    logic                     waiting_q;
+    logic                     ack_q;
+    logic                     watch_q;
+    logic                     watch_both_q;
+    logic                     abandoned_q;
+
+    logic                     rise;
+    logic [1:0][DoneSumW-1:0] done_count;
+    logic [1:0][    SumW-1:0] count_d;
+
+    assign rise             = drain_req_i[p] && !req_seen_q;
+    assign drain_epoch_o[p] = epoch_q ^ rise;
+
+    // ------------------------------------------------------------------------
+    // Counts per epoch
+    // ------------------------------------------------------------------------
+    always_comb begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        done_count[e] = '0;
+        for (int unsigned b = 0; b < NumBanks; b++) begin
+          done_count[e] += DoneSumW'(done_i[b].valid && done_i[b].store
+                                     && (done_i[b].port == PortW'(p))
+                                     && (done_i[b].drain_epoch == e[0]));
+        end
+        count_d[e] = SumW'(count_q[e]) + SumW'(store_hs_i[p] && (drain_epoch_o[p] == e[0]))
+                   - SumW'(done_count[e]) - SumW'(discard_i[p][e]);
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Handshake
+    // ------------------------------------------------------------------------
+    // A rise flips the epoch and watches the old one. After an abandoned
+    // drain the watch covers both counts, since the old epoch may then hold
+    // stores from before the earlier rise as well.
+    logic waiting;
+    logic watch;
+    logic watch_both;
+    logic drained;
+    logic abandon;
+
+    assign waiting    = waiting_q || rise;
+    assign watch      = rise ? epoch_q : watch_q;
+    assign watch_both = rise ? abandoned_q : watch_both_q;
+    assign drained    = (count_d[watch] == '0) && (!watch_both || (count_d[!watch] == '0));
+    assign abandon    = !drain_req_i[p] && (waiting_q || ack_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_seen_q   <= 1'b0;
+        epoch_q      <= 1'b0;
+        count_q      <= '0;
+        waiting_q    <= 1'b0;
+        ack_q        <= 1'b0;
+        watch_q      <= 1'b0;
+        watch_both_q <= 1'b0;
+        abandoned_q  <= 1'b0;
+      end else begin
+        req_seen_q <= drain_req_i[p];
+        epoch_q    <= drain_epoch_o[p];
+        for (int unsigned e = 0; e < 2; e++) begin
+          count_q[e] <= StoreW'(count_d[e]);
+        end
+        waiting_q    <= waiting && drain_req_i[p] && !drained;
+        ack_q        <= waiting && drain_req_i[p] && drained;
+        watch_q      <= watch;
+        watch_both_q <= watch_both;
+        if (abandon) begin
+          abandoned_q <= 1'b1;
+        end else if (rise) begin
+          abandoned_q <= 1'b0;
+        end
+      end
+    end
+
+    // A request that falls in the acknowledgment cycle abandons the drain
+    // instead.
+    assign drain_ack_o[p] = ack_q && drain_req_i[p];
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_props
+    logic acked_q;
+
+    // Set from an acknowledgment until the next rise
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        acked_q <= 1'b0;
+      end else if (g_port[p].rise) begin
+        acked_q <= 1'b0;
+      end else if (drain_ack_o[p]) begin
+        acked_q <= 1'b1;
+      end
+    end
+
+    assert property (drain_ack_o[p] |-> drain_req_i[p])
+    else $error("port %0d drain acknowledged while the request is low", p);
+
+    assert property (drain_ack_o[p] |-> !acked_q && !g_port[p].rise)
+    else $error("port %0d drain acknowledged twice or in its rise cycle", p);
+
+    assert property (drain_ack_o[p] |-> g_port[p].count_q[g_port[p].watch_q] == '0
+        && (!g_port[p].watch_both_q || g_port[p].count_q[!g_port[p].watch_q] == '0))
+    else $error("port %0d drain acknowledged with stores outstanding", p);
+
+    for (genvar e = 0; e < 2; e++) begin : g_epoch
+      assert property (32'(g_port[p].count_q[e]) + 32'(store_hs_i[p] && drain_epoch_o[p] == e)
+          >= 32'(g_port[p].done_count[e]) + 32'(discard_i[p][e]))
+      else $error("port %0d epoch %0d store count below zero", p, e);
+
+      assert property (32'(g_port[p].count_q[e]) <= MaxStores)
+      else $error("port %0d epoch %0d store count above its bound", p, e);
+    end
+  end
+`endif
+
+endmodule
