@@ -202,3 +202,61 @@ the registers, drives ``busy_o`` and a one-cycle ``done_o``, and per bank
 ================
 
 This section is written with the bank's RTL.
+
+4 Memory port, walker and register decisions
+============================================
+
+4.1 Memory port
+---------------
+
+``bus_err_o`` has two entries of ``sau_l2_bus_err_t``, fills in entry 0 and
+write-backs in entry 1, because a fill and a write-back can fail in the same
+cycle and each adds one to ``ERR_COUNT``. ``sau_l2_regs`` takes the same pair
+as ``bus_err_i``.
+
+The AR register has one skid entry, and ``fill_req_ready_o`` depends on that
+entry alone, so ``ARREADY`` never reaches a bank. A fill request offered in
+cycle ``d + 1`` is taken at its end and ``ARVALID`` is high in ``d + 2``.
+An R beat taken in cycle ``c`` is on ``fill_beat_o`` of its bank in
+``c + 1``, with its beat index counted per ID and its error bit set for
+SLVERR or DECERR. A failed fill is reported once, after its last beat, with
+the kind of its first failing beat.
+
+A write-back buffer is held from the push on ``wb_o`` until its B response.
+The AW of the lowest queued buffer of the bank picked round robin is loaded
+when the AW register is free or being taken. W beats of a burst start no
+earlier than the cycle after its AW handshake, so no W beat ever leads its
+AW. ``wb_done_o`` is valid in the cycle after the B handshake.
+``RREADY`` and ``BREADY`` follow ``rst_ni``.
+
+4.2 Maintenance walker
+----------------------
+
+A bank admits walker steps back to back. Each step's result arrives at its
+decision, and a step answered with retry rewinds the bank to that step. The
+results of steps admitted after it are then ignored, and those steps are
+offered again in order. A step performed twice in this way finds its line
+clean or invalid the second time and changes nothing.
+
+``done_o`` is high in the first cycle in which every bank has passed its last
+step, no step is in flight and ``walk_busy_i`` is low, and ``busy_o`` falls
+at the end of that cycle. The walker relies on ``walk_busy_i`` being high
+from the cycle after a decision that takes a tracker.
+
+4.3 Registers
+-------------
+
+The register unit makes the choices below where the specification leaves
+the outcome open.
+
+=====================================================  ==============================================
+Case                                                   Outcome
+=====================================================  ==============================================
+Accepted ``MAINT_CMD`` write in access cycle ``c``     walker starts at the end of ``c + 1``, ``MAINT_STATUS.busy`` high from ``c + 1``
+Fill and write-back error in one cycle, log empty      the fill is logged, both are counted
+Error in the cycle of a write that clears the log      the error is logged
+Log cleared                                            ``ERR_ADDR`` and ``ERR_INFO`` read zero
+``ERR_INFO`` write with bit 0 clear                    no effect, ``PSLVERR`` low
+``IRQ_STATUS`` bit set and cleared in one cycle        the bit stays set
+Bank event in cycle ``c``                              its counter moves at the end of ``c + 1``
+=====================================================  ==============================================
