@@ -8,7 +8,7 @@
 # ============================================================================
 # Build NAME has its top sau_NAME, its file list rtl/sau_NAME.f and its
 # constraints syn/sau_NAME.sdc, and writes into $(SYNTH_DIR)/NAME.
-SYNTH_BUILDS    ?= cluster fabric dispatch
+SYNTH_BUILDS    ?= cluster fabric dispatch l2
 SYNTH_DIR       ?= $(or $(BUILD),build)/synth
 SYNTH_THREADS   ?= $(shell nproc)
 
@@ -22,6 +22,8 @@ SYNTH_UNITS_cluster  = $(SYNTH_UNITS)
 SYNTH_UNITS_fabric   = $(SYNTH_UNITS) sau_fabric_if
 SYNTH_UNITS_dispatch = sau_dispatch_ingress sau_dispatch_launch \
                        sau_dispatch_resp sau_dispatch_monitor sau_dispatch_regs
+SYNTH_UNITS_l2       = sau_l2_ingress sau_l2_tag sau_l2_track sau_l2_data \
+                       sau_l2_resp sau_l2_drain sau_l2_axi sau_l2_maint sau_l2_regs
 
 # ============================================================================
 # ASAP7 slow corner
@@ -34,9 +36,15 @@ SYNTH_CELL_LIBS  = $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                    $(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 SYNTH_MACRO_LIBS = $(SYNTH_LIB_DIR)/fakeregfile_128x64.lib
 
-# The macro library counts time in nanoseconds, so it is read after the
+# The L2 holds the one-port data and tag macros and the 64-row register
+# files of its sharer vectors.
+SYNTH_MACRO_LIBS_l2 = $(SYNTH_LIB_DIR)/fakeram7_256x256.lib \
+                      $(SYNTH_LIB_DIR)/fakeram7_64x256.lib \
+                      $(SYNTH_LIB_DIR)/fakeregfile_64x64.lib
+
+# The macro libraries count time in nanoseconds, so they are read after the
 # cells, which set picoseconds for the run.
-SYNTH_LIBS       = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+SYNTH_LIBS       = $(SYNTH_CELL_LIBS) $(or $(SYNTH_MACRO_LIBS_$(1)),$(SYNTH_MACRO_LIBS))
 
 # Same cells as the platform keeps out of layout
 SYNTH_DONT_USE  ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -75,7 +83,7 @@ $(SYNTH_TARGETS): synth-%:
 	  -sdc      'syn/sau_$*.sdc' \
 	  -out      '$(SYNTH_DIR)/$*' \
 	  -threads  '$(SYNTH_THREADS)' \
-	  -libs     '$(SYNTH_LIBS)' \
+	  -libs     '$(call SYNTH_LIBS,$*)' \
 	  -dont_use '$(SYNTH_DONT_USE)' \
 	  -units    '$(SYNTH_UNITS_$*)' \
 	  > $(SYNTH_DIR)/$*/synth.log 2>&1; \
