@@ -58,8 +58,19 @@ MUTANT_RUN = case $$test in \
 	  *) false ;; \
 	esac
 
+# Mutants that no test can kill, with the module that the proof compares
+#   M20  drain unit at the cluster configuration
+#   D08  queue at the full configuration, where the last entry but one never
+#        pulls from two places behind it
+#   D29  register block at the full configuration, where the counter's
+#        accelerator field cannot reach num_acc
+MUTANT_EQUIV  := M20:sau_drain D08:sau_dispatch_queue D29:sau_dispatch_regs
+MUTANT_PROOF  := dv/mutants/equiv/mutant_equiv.tcl
+mutant_module  = $(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_EQUIV)))
+
 # A mutant is killed when its test fails at run time. A build error or a
-# missing result line is no kill.
+# missing result line is no kill. A survivor counts as equivalent only
+# where its proof passes.
 # Every run is redone, so a result never outlives a change of the design
 $(MUTANT_DIR)/%.result: $(MUTANT_TABLE) FORCE
 	@mkdir -p $(MUTANT_DIR)
@@ -71,9 +82,10 @@ $(MUTANT_DIR)/%.result: $(MUTANT_TABLE) FORCE
 	  echo "killed $* by $$test" > $@; \
 	elif [ $$status -ne 0 ]; then \
 	  echo "error $* ($$test did not run)" > $@; \
-	elif [ -f dv/mutants/equiv/$*.ys ] && \
-	     yosys -q -s dv/mutants/equiv/$*.ys > $(MUTANT_DIR)/$*/equiv.log 2>&1; then \
-	  echo "equivalent $* (proved by dv/mutants/equiv/$*.ys)" > $@; \
+	elif [ -n "$(call mutant_module,$*)" ] && \
+	     yosys -q -p "tcl $(MUTANT_PROOF) $* $(call mutant_module,$*) $(MUTANT_DIR)" \
+	       > $(MUTANT_DIR)/$*/equiv.log 2>&1; then \
+	  echo "equivalent $* (proved on $(call mutant_module,$*) by $(MUTANT_PROOF))" > $@; \
 	else \
 	  echo "survived $* ($$test passed)" > $@; \
 	fi; \
