@@ -67,7 +67,7 @@ elab-%:
 # Tests
 # ============================================================================
 test: test-unit test-unit-vl test-model test-top test-top-vl test-fab test-fab-vl test-layout test-layout-vl \
-      test-dispatch-model test-dispatch test-dispatch-vl
+      test-dispatch-model test-dispatch test-dispatch-vl test-l2 test-l2-vl
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNITS)))
 test-unit-vl: $(addprefix $(BUILD)/unit-vl/,$(addsuffix .pass,$(UNITS)))
@@ -126,6 +126,7 @@ include dv/mutants/mutants.mk
 -include dv/fab.mk
 -include dv/dispatch/dispatch.mk
 -include dv/dispatch/model.mk
+-include dv/l2/l2.mk
 -include dv/layout.mk
 
 # ============================================================================
