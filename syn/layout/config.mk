@@ -1,18 +1,15 @@
 # ============================================================================
 # config.mk
-# Flow settings of the laid-out cluster block
+# Flow settings of the cluster block at the layout size
 # ============================================================================
 
-LAYOUT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+CLUSTER_LAYOUT := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 # ============================================================================
 # Design
 # ============================================================================
-export PLATFORM        = asap7
 export DESIGN_NAME     = sau_cluster_layout
-export DESIGN_NICKNAME = sau_cluster_layout
-
-export SDC_FILE        = $(LAYOUT_DIR)sau_cluster_layout.sdc
+export SDC_FILE        = $(CLUSTER_LAYOUT)sau_cluster.sdc
 
 # ============================================================================
 # Register-file macros
@@ -24,23 +21,12 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 export MACRO_PLACE_HALO    = 2 2
-export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)macro_array.tcl
-
-# ============================================================================
-# Corners
-# ============================================================================
-# The macro library has a single corner, so both corners read it.
-export CORNER       = WC
-export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACEMENT_TCL = $(CLUSTER_LAYOUT)macro_array.tcl
 
 # ============================================================================
 # Floorplan and placement
 # ============================================================================
 export CORE_UTILIZATION  = 45
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
 # ============================================================================
@@ -50,10 +36,4 @@ export PLACE_DENSITY     = 0.60
 # once routing has changed the wire loads.
 export HOLD_SLACK_MARGIN = 10
 
-# The block reset is timed from clock tree synthesis on
-export PRE_CTS_TCL       = $(LAYOUT_DIR)reset_timing.tcl
-
-# ============================================================================
-# Reports
-# ============================================================================
-export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
+include $(CLUSTER_LAYOUT)asap7.mk

@@ -13,13 +13,14 @@ CORNERS = ("WC", "BC")
 
 INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 KEYWORDS = {"module", "input", "output", "inout", "wire", "assign", "reg"}
+
 SLACK = re.compile(
     r"^slack (\S+)\s+(setup|hold)\s+worst\s+(\S+)\s+total\s+(\S+)\s+"
     r"failing\s+(\d+)\s+endpoints\s+(\d+)$")
 RESET = re.compile(r"^reset (\S+)\s+(recovery|removal)\s+worst\s+(\S+)\s+endpoints\s+(\d+)$")
+RULES = re.compile(r"^drv slew (\d+) capacitance (\d+) fanout (\d+)$")
 NETS = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
-MACRO_LINE = re.compile(r"^macros (\d+)$")
-AREA = re.compile(r"^area cells (\S+)$")
+CELLS = re.compile(r"^cells (\d+) macros (\d+) area (\S+)$")
 WALL = re.compile(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)$")
 PEAK = re.compile(r"^\s*Maximum resident set size \(kbytes\): (\d+)$")
 
@@ -49,24 +50,22 @@ def count_cells(netlist):
 
 
 def read_signoff(path):
-    slack = {}
-    reset = {}
-    nets = macros = area = None
+    slack, reset = {}, {}
+    rules = nets = cells = None
     for line in read_text(path).splitlines():
         line = line.strip()
         if not line:
             continue
         if match := SLACK.match(line):
-            corner, side = match.group(1), match.group(2)
-            slack[(corner, side)] = (float(match.group(3)), float(match.group(4)))
+            slack[(match.group(1), match.group(2))] = (float(match.group(3)), float(match.group(4)))
         elif match := RESET.match(line):
-            reset[(match.group(1), match.group(2))] = float(match.group(3))
+            reset[(match.group(1), match.group(2))] = (float(match.group(3)), int(match.group(4)))
+        elif match := RULES.match(line):
+            rules = tuple(int(value) for value in match.groups())
         elif match := NETS.match(line):
             nets = tuple(int(value) for value in match.groups())
-        elif match := MACRO_LINE.match(line):
-            macros = int(match.group(1))
-        elif match := AREA.match(line):
-            area = float(match.group(1))
+        elif match := CELLS.match(line):
+            cells = (int(match.group(1)), int(match.group(2)), float(match.group(3)))
         else:
             raise ReportError(f"{path}: unparsed line '{line}'")
     for corner in CORNERS:
@@ -76,20 +75,19 @@ def read_signoff(path):
         for side in ("recovery", "removal"):
             if (corner, side) not in reset:
                 raise ReportError(f"{path}: no reset {side} slack at corner {corner}")
-    for name, value in (("nets", nets), ("macros", macros), ("area", area)):
+    for name, value in (("design rule", rules), ("net", nets), ("cell", cells)):
         if value is None:
             raise ReportError(f"{path}: no {name} line")
-    return slack, reset, nets, macros, area
+    return slack, reset, rules, nets, cells
 
 
 def read_usage(path):
     wall = peak = None
     for line in read_text(path).splitlines():
         if match := WALL.match(line):
-            seconds = 0.0
+            wall = 0.0
             for part in match.group(1).split(":"):
-                seconds = seconds * 60 + float(part)
-            wall = seconds
+                wall = wall * 60 + float(part)
         elif match := PEAK.match(line):
             peak = int(match.group(1))
     if wall is None or peak is None:
@@ -112,34 +110,40 @@ def read_metric(path, key):
 # ============================================================================
 def collect(args):
     reports, logs, results = Path(args.reports), Path(args.logs), Path(args.results)
-    slack, reset, nets, macros, area = read_signoff(reports / "6_signoff.rpt")
+    slack, reset, rules, nets, cells = read_signoff(reports / "6_signoff.rpt")
     drc = int(read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
-    cells = count_cells(results / "1_2_yosys.v")
+    synthesized = count_cells(results / "1_2_yosys.v")
 
-    # Each row: figure, measured value, target text, pass
-    # A cell limit of zero sets no target.
+    # Each row: figure, value, target text, pass. Rows without a target are
+    # shown only, and a cell limit of zero sets no target.
     if args.cell_limit:
-        rows = [("cells, synthesized netlist", cells, f"under {args.cell_limit}",
-                 cells < args.cell_limit)]
+        rows = [("cells, synthesized netlist", synthesized, f"under {args.cell_limit}",
+                 synthesized < args.cell_limit)]
     else:
-        rows = [("cells, synthesized netlist", cells, "", True)]
+        rows = [("cells, synthesized netlist", synthesized, "", True)]
     rows += [
+        ("cells placed", cells[0], "", True),
+        ("macros", cells[1], f"{args.macros}", cells[1] == args.macros),
+        ("cell area (um2)", cells[2], "", True),
         ("signal nets", nets[0], "", True),
         ("routed nets", nets[1], f"all {nets[0]}", nets[1] == nets[0]),
         ("unrouted nets", nets[2], "0", nets[2] == 0),
         ("router DRC violations", drc, "0", drc == 0),
+        ("max slew violations", rules[0], "0", rules[0] == 0),
+        ("max capacitance violations", rules[1], "0", rules[1] == 0),
+        ("max fanout violations", rules[2], "0", rules[2] == 0),
     ]
     for corner in CORNERS:
         worst, total = slack[(corner, "setup")]
         rows.append((f"worst setup slack {corner} (ps)", worst, "0 or more", worst >= 0))
         rows.append((f"setup TNS {corner} (ps)", total, "0", total == 0))
-        worst, _ = slack[(corner, "hold")]
+        worst, total = slack[(corner, "hold")]
         rows.append((f"worst hold slack {corner} (ps)", worst, "0 or more", worst >= 0))
+        rows.append((f"hold TNS {corner} (ps)", total, "0", total == 0))
         for side in ("recovery", "removal"):
-            worst = reset[(corner, side)]
+            worst, count = reset[(corner, side)]
             rows.append((f"rst_ni {side} slack {corner} (ps)", worst, "0 or more", worst >= 0))
-    rows.append(("cell area (um2)", area, "", True))
-    rows.append(("macros", macros, f"{args.macros}", macros == args.macros))
+            rows.append((f"rst_ni {side} endpoints {corner}", count, "1 or more", count > 0))
     if args.usage:
         wall, peak = read_usage(Path(args.usage))
         rows.append(("layout wall time (s)", wall, "", True))
@@ -153,7 +157,7 @@ def main():
     parser.add_argument("--logs", required=True)
     parser.add_argument("--results", required=True)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--macros", type=int, required=True)
+    parser.add_argument("--macros", type=int, default=0)
     parser.add_argument("--cell-limit", type=int, default=0)
     parser.add_argument("--usage")
     args = parser.parse_args()
@@ -167,9 +171,10 @@ def main():
     lines = [f"{'figure':34} {'measured':>12}  {'target':14} result"]
     for name, value, target, ok in rows:
         shown = f"{value:.2f}" if isinstance(value, float) else str(value)
-        lines.append(f"{name:34} {shown:>12}  {target:14} {'' if not target else ('pass' if ok else 'FAIL')}")
-    failed = sum(1 for _, _, target, ok in rows if target and not ok)
+        result = "" if not target else ("pass" if ok else "FAIL")
+        lines.append(f"{name:34} {shown:>12}  {target:14} {result}")
     checked = sum(1 for _, _, target, _ in rows if target)
+    failed = sum(1 for _, _, target, ok in rows if target and not ok)
     lines.append(f"{checked - failed} passed, {failed} failed")
 
     text = "\n".join(lines) + "\n"

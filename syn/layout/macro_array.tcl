@@ -14,9 +14,10 @@ set edge_offset  0.012
 
 # Columns take at most this share of the core height, and the channel
 # between two columns leaves rows of 14 um or more once the halos are taken
-# off, so every row there gets tap cells.
+# off, so every row there gets tap cells. The extra width is room for the
+# hold buffers in front of the pins.
 set column_share 0.7
-set channel      20.0
+set channel      30.0
 
 set block    [ord::get_db_block]
 set core     [$block getCoreArea]

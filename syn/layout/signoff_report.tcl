@@ -1,73 +1,72 @@
 # ============================================================================
 # signoff_report.tcl
-# Per-corner slack and routed nets of the final layout
+# Slack, design rules and routed nets of the final layout
 # ============================================================================
 
 set report_path $::env(REPORTS_DIR)/6_signoff.rpt
 set channel     [open $report_path w]
 
-# ============================================================================
-# Slack per corner
-# ============================================================================
-# Every endpoint is visited once per corner and side. A corner with no timed
-# path is an error, because a missing figure must not read as a pass.
-set path_limit 1000000
+# Worst slack over every endpoint of one corner and one side, with the sum
+# and count of the failing ones. A side with no timed path is an error,
+# because a missing figure must never read as a pass.
+proc endpoint_slack {corner delay args} {
+  set ends [find_timing_paths -corner $corner -path_delay $delay \
+              -group_path_count 1000000 -endpoint_path_count 1 {*}$args]
+  if {[llength $ends] == 0} {
+    error "signoff_report.tcl: no $delay path at corner $corner $args"
+  }
+  set worst ""
+  set total 0.0
+  set failing 0
+  foreach end $ends {
+    set slack [get_property $end slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+    if {$slack < 0} {
+      set total [expr {$total + $slack}]
+      incr failing
+    }
+  }
+  return [list $worst $total $failing [llength $ends]]
+}
 
+# ============================================================================
+# Setup and hold
+# ============================================================================
 foreach corner $::env(CORNERS) {
   foreach {side delay} {setup max hold min} {
-    set ends [find_timing_paths -corner $corner -path_delay $delay \
-                -group_path_count $path_limit -endpoint_path_count 1]
-    if {[llength $ends] == 0} {
-      close $channel
-      error "signoff_report.tcl: no $side path at corner $corner"
-    }
-    set worst ""
-    set total 0.0
-    set failing 0
-    foreach end $ends {
-      set slack [get_property $end slack]
-      if {$worst eq "" || $slack < $worst} {
-        set worst $slack
-      }
-      if {$slack < 0} {
-        set total [expr {$total + $slack}]
-        incr failing
-      }
-    }
+    lassign [endpoint_slack $corner $delay] worst total failing count
     puts $channel [format "slack %-3s %-5s worst %10.2f total %12.2f failing %6d endpoints %6d" \
-                     $corner $side $worst $total $failing [llength $ends]]
+                     $corner $side $worst $total $failing $count]
   }
 }
 
 # ============================================================================
 # Reset release
 # ============================================================================
-# Paths from rst_ni end at the clear pins of the flops, so the late side is
-# recovery and the early side removal.
+# Paths from rst_ni end at the clear and set pins of the flops, so the late
+# side is recovery and the early side removal.
 foreach corner $::env(CORNERS) {
   foreach {side delay} {recovery max removal min} {
-    set ends [find_timing_paths -from [get_ports rst_ni] -corner $corner -path_delay $delay \
-                -group_path_count $path_limit -endpoint_path_count 1]
-    if {[llength $ends] == 0} {
-      close $channel
-      error "signoff_report.tcl: rst_ni has no $side path at corner $corner"
-    }
-    set worst ""
-    foreach end $ends {
-      set slack [get_property $end slack]
-      if {$worst eq "" || $slack < $worst} {
-        set worst $slack
-      }
-    }
-    puts $channel [format "reset %-3s %-8s worst %10.2f endpoints %6d" \
-                     $corner $side $worst [llength $ends]]
+    lassign [endpoint_slack $corner $delay -from [get_ports rst_ni]] worst total failing count
+    puts $channel [format "reset %-3s %-8s worst %10.2f endpoints %6d" $corner $side $worst $count]
   }
 }
 
 # ============================================================================
+# Design rules
+# ============================================================================
+# Counted over both corners against the limits of the libraries
+puts $channel [format "drv slew %d capacitance %d fanout %d" \
+                 [sta::max_slew_violation_count] \
+                 [sta::max_capacitance_violation_count] \
+                 [sta::max_fanout_violation_count]]
+
+# ============================================================================
 # Routed nets
 # ============================================================================
-# A signal net with two or more pins and no wire is counted as unrouted.
+# A signal net with two or more pins and no wire counts as unrouted.
 set block    [ord::get_db_block]
 set signal   0
 set unrouted 0
@@ -76,8 +75,7 @@ foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
-  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$pins < 2} {
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
     continue
   }
   incr signal
@@ -89,26 +87,26 @@ puts $channel [format "nets signal %d routed %d unrouted %d" \
                  $signal [expr {$signal - $unrouted}] $unrouted]
 
 # ============================================================================
-# Macros and area
+# Cells, macros and area
 # ============================================================================
+# Fill and tap cells are left out of the count and the area.
+set cells  0
 set macros 0
-foreach instance [$block getInsts] {
-  if {[[$instance getMaster] isBlock]} {
-    incr macros
-  }
-}
-puts $channel "macros $macros"
+set area   0.0
+set dbu    [$block getDbUnitsPerMicron]
 
-set area 0.0
-set dbu  [$block getDbUnitsPerMicron]
 foreach instance [$block getInsts] {
   set master [$instance getMaster]
-  if {[$master isFiller]} {
+  if {[$master isFiller] || [string match {TAPCELL*} [$master getName]]} {
     continue
   }
+  if {[$master isBlock]} {
+    incr macros
+  }
+  incr cells
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
 }
-puts $channel [format "area cells %.1f" $area]
+puts $channel [format "cells %d macros %d area %.1f" $cells $macros $area]
 
 close $channel
 puts "signoff_report.tcl: wrote $report_path"

@@ -1,6 +1,6 @@
 # ============================================================================
-# sau_cluster_layout.sdc
-# Timing constraints of the laid-out cluster block
+# sau_fabric_if.sdc
+# Timing constraints of the laid-out fabric interface
 # ============================================================================
 
 # ============================================================================
@@ -14,9 +14,9 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 # ============================================================================
 # Port budgets
 # ============================================================================
-# Neighbours launch from and capture into their own registers across a
-# cluster-wide wire. They take 30% of the period at most and at least a bare
-# clock-to-output time of 5%.
+# The channel ends and the core's virtual ports launch from and capture into
+# their own registers. Every port gets 30% of the period at most and at least
+# a bare clock-to-output time of 5%, as in the cluster build.
 set input_max  [expr {0.30 * $clock_period}]
 set input_min  [expr {0.05 * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
@@ -25,32 +25,22 @@ set output_min [expr {0.05 * $clock_period}]
 set data_inputs [get_ports {
   rst_ni
   req_rst_ni
-  req_valid_i
-  req_i
-  drain_ack_i
-  frame_pulse_i
-  psel_i
-  penable_i
-  pwrite_i
-  paddr_i
-  pwdata_i
-  pstrb_i
-  pprot_i
+  fab_req_valid_i
+  fab_req_i
+  fab_rsp_ready_i
+  port_ready_i
+  port_rsp_valid_i
+  port_rsp_i
+  grant_i
 }]
 
 set data_outputs [get_ports {
-  req_ready_o
-  rsp_valid_o
-  rsp_o
-  bcast_o
-  drain_req_o
-  time_o
-  db_irq_o
-  sup_irq_o
-  starve_o
-  prdata_o
-  pready_o
-  pslverr_o
+  fab_req_ready_o
+  fab_rsp_valid_o
+  fab_rsp_o
+  port_valid_o
+  port_req_o
+  advance_hold_o
 }]
 
 # Inputs
@@ -66,6 +56,6 @@ set_output_delay -clock clk_i -min $output_min $data_outputs
 # ============================================================================
 # The block reset reaches every flop on one unbuffered net until placement
 # has built its buffer tree, so its paths are cut here. The cut is removed
-# ahead of clock tree synthesis (reset_timing.tcl), and from then on the
-# release is timed as recovery and removal against the propagated clock.
+# ahead of clock tree synthesis, and from then on the release is timed as
+# recovery and removal against the propagated clock.
 set_false_path -from [get_ports rst_ni]

@@ -1,6 +1,6 @@
 # ============================================================================
-# sau_cluster_full.sdc
-# Timing constraints of the full-size cluster block
+# sau_cluster.sdc
+# Timing constraints of the cluster block at both layout sizes
 # ============================================================================
 
 # ============================================================================

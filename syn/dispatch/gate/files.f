@@ -1,0 +1,2 @@
+rtl/sau_dispatch_pkg.sv
+syn/dispatch/gate/tb_dispatch_reset.sv

@@ -1,0 +1,2 @@
+rtl/sau_pkg.sv
+rtl/sau_fabric_if.sv

@@ -1,1 +1,0 @@
--f rtl/sau_cluster.f
