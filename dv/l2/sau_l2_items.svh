@@ -100,6 +100,8 @@ class l2_item;
     this.mask   = mask;
     this.data   = data;
     this.keep   = keep;
+    tag         = '0;
+    rdata       = '0;
     status      = expected_status(op, addr, size64, mask);
     kind        = expected_kind(op);
     beats       = expected_beats(op);

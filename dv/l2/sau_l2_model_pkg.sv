@@ -184,25 +184,26 @@ package sau_l2_model_pkg;
   // Memory behind the AXI port
   // ==========================================================================
   // A line never written holds a hash of its address and the run's salt.
+  int unsigned memory_salt;
+
+  function automatic line_data_t initial_line(line_t line);
+    line_data_t  data;
+    logic [31:0] word;
+    for (int w = 0; w < 16; w++) begin
+      word = {line[25:0], 6'(w)} * 32'h9e37_79b1 ^ memory_salt;
+      word = word ^ (word >> 15);
+      word = word * 32'h85eb_ca6b;
+      data[32*w+:32] = word ^ (word >> 13);
+    end
+    return data;
+  endfunction
+
   class l2_memory;
 
     line_data_t      lines[line_t];
-    int unsigned     salt;
 
     function new();
-      salt = $urandom();
-    endfunction
-
-    function line_data_t initial_line(line_t line);
-      line_data_t  data;
-      logic [31:0] word;
-      for (int w = 0; w < 16; w++) begin
-        word = {line[25:0], 6'(w)} * 32'h9e37_79b1 ^ salt;
-        word = word ^ (word >> 15);
-        word = word * 32'h85eb_ca6b;
-        data[32*w+:32] = word ^ (word >> 13);
-      end
-      return data;
+      memory_salt = $urandom();
     endfunction
 
     function line_data_t read(line_t line);
@@ -474,7 +475,7 @@ package sau_l2_model_pkg;
       logic [7:0] value = check.data[8*b+:8];
 
       // Writes that surely precede the reader
-      foreach (entry.history[b][i]) begin
+      for (int i = 0; i < entry.history[b].size(); i++) begin
         l2_write other = entry.history[b][i];
         if (other.start >= check.finish) break;
         if (other == check.own || !other.resolved || !other.definite || other.dropped) continue;
@@ -490,7 +491,7 @@ package sau_l2_model_pkg;
 
       // Writes not surely overwritten before the reader
       found.delete();
-      foreach (entry.history[b][i]) begin
+      for (int i = 0; i < entry.history[b].size(); i++) begin
         l2_write write = entry.history[b][i];
         if (write.start >= check.finish) break;
         if (write == check.own || write.dropped || !write.resolved) continue;
@@ -566,7 +567,7 @@ package sau_l2_model_pkg;
       int    shown = 0;
       for (int b = 0; b < 64 && shown == 0; b++) begin
         if (!check.mask[b]) continue;
-        foreach (entry.history[b][i]) begin
+        for (int i = 0; i < entry.history[b].size(); i++) begin
           l2_write write = entry.history[b][i];
           if (write.start >= check.finish + 50) break;
           text = {text, $sformatf(" [%s byte %0d=0x%02h %0d..%0d%s%s]", write.what, b,
@@ -619,7 +620,7 @@ package sau_l2_model_pkg;
         if (entry.checks.size() > 0 || entry.pending.size() > 0) continue;
         for (int b = 0; b < 64; b++) begin
           longint latest_start = Past - 2;
-          foreach (entry.history[b][i]) begin
+          for (int i = 0; i < entry.history[b].size(); i++) begin
             l2_write other = entry.history[b][i];
             if (other.resolved && other.definite && !other.dropped && other.finish <= oldest_reader &&
                 other.start > latest_start)

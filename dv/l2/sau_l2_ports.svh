@@ -100,14 +100,15 @@ class l2_port;
     return item;
   endfunction
 
-  function bit tag_free(logic [3:0] tag);
-    return !outstanding.exists(int'(tag)) && !(current != null && current.tag == tag);
+  function bit tag_free(logic [3:0] tag, l2_item item = null);
+    return !outstanding.exists(int'(tag)) && !(current != null && current != item && current.tag == tag);
   endfunction
 
   function bit take_tag(l2_item item);
+    logic [3:0] tag;
     for (int i = 0; i < NumTags; i++) begin
-      logic [3:0] tag = 4'((next_tag + i) % NumTags);
-      if (tag_free(tag)) begin
+      tag = 4'((next_tag + i) % NumTags);
+      if (tag_free(tag, item)) begin
         item.tag = tag;
         next_tag = (int'(tag) + 1) % NumTags;
         return 1;
@@ -362,7 +363,7 @@ class l2_port;
     end
     if (current == null) begin
       if (directed.size() > 0) begin
-        if (directed[0].tag_fixed() ? tag_free(directed[0].tag) : take_tag(directed[0])) begin
+        if (directed[0].tag_fixed() ? tag_free(directed[0].tag, directed[0]) : take_tag(directed[0])) begin
           current = directed.pop_front();
         end
       end else if (random_on && outstanding.size() < max_out && $urandom_range(999) < rate) begin
