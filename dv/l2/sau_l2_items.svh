@@ -196,11 +196,12 @@ class l2_shared;
   endfunction
 
   // A bus error may answer a request whose line had a failed fill in or
-  // just before its lifetime
+  // just before its lifetime. The slack covers fills waiting for admission
+  // behind other fills.
   function bit bus_error_allowed(l2_item item, longint answer_cycle);
     foreach (bus_errors[i]) begin
       if (!bus_errors[i].writeback && bus_errors[i].line == item.line() &&
-          bus_errors[i].issue_cycle <= answer_cycle && bus_errors[i].end_cycle + 8 >= item.hs)
+          bus_errors[i].issue_cycle <= answer_cycle && bus_errors[i].end_cycle + 40 >= item.hs)
         return 1;
     end
     return 0;

@@ -512,6 +512,7 @@ package sau_l2_model_pkg;
       bit         unique_source = 1;
       bit         ok = 1;
       string      bad = "";
+      int         bad_byte = -1;
       line_data_t latest;
 
       for (int b = 0; b < 64; b++) begin
@@ -519,7 +520,10 @@ package sau_l2_model_pkg;
         candidates(entry, check, b, found);
         checked_bytes++;
         if (found.size() == 0) begin
-          if (ok) bad = $sformatf("byte %0d is 0x%02h", b, check.data[8*b+:8]);
+          if (ok) begin
+            bad      = $sformatf("byte %0d is 0x%02h", b, check.data[8*b+:8]);
+            bad_byte = b;
+          end
           ok = 0;
           unique_source = 0;
         end else if (found.size() > 1) begin
@@ -534,7 +538,7 @@ package sau_l2_model_pkg;
       if (!ok) begin
         sb.fail($sformatf("%s on line 0x%07h (window %0d to %0d): %s, which no write may hold then; %s",
                           check.what, entry.addr, check.start, check.finish, bad,
-                          history_image(entry, check)));
+                          history_image(entry, check, bad_byte)));
         return;
       end
       sb.pass();
@@ -562,19 +566,13 @@ package sau_l2_model_pkg;
       end
     endfunction
 
-    function string history_image(l2_line entry, l2_check check);
+    function string history_image(l2_line entry, l2_check check, int b);
       string text = "writes:";
-      int    shown = 0;
-      for (int b = 0; b < 64 && shown == 0; b++) begin
-        if (!check.mask[b]) continue;
-        for (int i = 0; i < entry.history[b].size(); i++) begin
-          l2_write write = entry.history[b][i];
-          if (write.start >= check.finish + 50) break;
-          text = {text, $sformatf(" [%s byte %0d=0x%02h %0d..%0d%s%s]", write.what, b,
-                                  write.data[8*b+:8], write.start, write.finish,
-                                  write.definite ? "" : " maybe", write.dropped ? " dropped" : "")};
-        end
-        shown = 1;
+      for (int i = 0; i < entry.history[b].size(); i++) begin
+        l2_write write = entry.history[b][i];
+        if (write.start >= check.finish + 50) break;
+        text = {text, $sformatf(" [%s 0x%02h %0d..%0d%s%s]", write.what, write.data[8*b+:8], write.start,
+                                write.finish, write.definite ? "" : " maybe", write.dropped ? " dropped" : "")};
       end
       return text;
     endfunction

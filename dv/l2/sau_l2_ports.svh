@@ -232,10 +232,14 @@ class l2_port;
 
     if (beat == 0) begin
       item.first_accept = cycle;
-      foreach (outstanding[t]) begin
-        l2_item other = outstanding[t];
-        if (other != item && other.line() == item.line() && other.hs < item.hs && other.beats_seen == 0)
-          sh.fail($sformatf("%s answered ahead of the older %s on its line", where, other.image()));
+      // Error answers never park, so they may pass older requests
+      if (item.status == L2_ST_OK) begin
+        foreach (outstanding[t]) begin
+          l2_item other = outstanding[t];
+          if (other != item && other.status == L2_ST_OK && other.line() == item.line() &&
+              other.hs < item.hs && other.beats_seen == 0)
+            sh.fail($sformatf("%s answered ahead of the older %s on its line", where, other.image()));
+        end
       end
       if (item.status != L2_ST_OK) begin
         sh.check(rsp.status == item.status, $sformatf("%s: status %0d, expected %s", where, rsp.status,

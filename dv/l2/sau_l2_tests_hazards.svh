@@ -84,27 +84,26 @@ class l2_test_trackers_busy extends l2_test;
     line_t  resident = line_at(2, 40, 1);
     l2_item hit;
 
-    // Four full sets of dirty lines
+    // Four full sets of clean lines, all shared by core 7
     for (int s = 0; s < 4; s++)
-      for (int t = 0; t < NumWays; t++)
-        items.push_back(send(16 + t % 4, L2_WRITE, line_address(line_at(2, s, t + 1)), 0, '1, random_data()));
+      for (int t = 0; t < NumWays; t++) items.push_back(send(7, L2_READ_LINE, line_address(line_at(2, s, t + 1))));
     wait_items(items);
     warm('{resident});
 
-    // Four misses with dirty victims take fill and evict trackers alike,
-    // and two more misses wait for a free one
-    env.axi.hold_reads   = 1;
-    env.axi.hold_answers = 1;
+    // Core 7 holds its invalidations, so each of four misses keeps a fill
+    // and an evict tracker, and two misses on empty sets wait for a tracker
+    env.ports[7].hold_ready = 1;
+    env.axi.hold_reads      = 1;
     for (int s = 0; s < 6; s++)
-      misses.push_back(send(s % 8 + 8, L2_WRITE, line_address(line_at(2, s, 30)), 0, '1, random_data()));
+      misses.push_back(send(s + 8, L2_WRITE, line_address(line_at(2, s, 30)), 0, '1, random_data()));
     env.wait_cycles(60);
     check(env.axi.reads.size() == 4, $sformatf("%0d fills open in bank 2, expected 4", env.axi.reads.size()));
 
     // A hit still passes while every tracker waits
     hit = send(19, L2_READ, line_address(resident), 0, '1);
     wait_item(hit, 100);
-    env.axi.hold_reads   = 0;
-    env.axi.hold_answers = 0;
+    env.ports[7].hold_ready = 0;
+    env.axi.hold_reads      = 0;
     wait_items(misses);
   endtask
 
