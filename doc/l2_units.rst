@@ -260,3 +260,23 @@ Log cleared                                            ``ERR_ADDR`` and ``ERR_IN
 ``IRQ_STATUS`` bit set and cleared in one cycle        the bit stays set
 Bank event in cycle ``c``                              its counter moves at the end of ``c + 1``
 =====================================================  ==============================================
+
+5 Testbench readings
+====================
+
+The top-level testbench reads the specification as below where it leaves a
+case open. Each reading is the one that a requester or the memory system
+can rely on, and each is checked in every test.
+
+==================================================  ====================================================================
+Case                                                Reading checked
+==================================================  ====================================================================
+Drain request falls in the acknowledgment cycle     an acknowledgment while the request is low, and a failure
+Drain raised after an abandoned one                 never acknowledged early; no upper bound until traffic stops
+Error answers (codes 1 to 3) and per-line order     exempt, since they never park
+``ST_BUS_ERR`` answer                               only for a request whose line had a failed fill during its lifetime
+W beat and its AW                                   the W beat may share the AW's cycle, never lead it
+``WRITEBACKS`` and ``MISSES`` at rest               equal to the bank's AW and AR bursts
+``INVALIDATES`` at rest, no port reset              equal to the invalidation beats that the cores accepted
+AR of a line                                        never while a fill or an unanswered write-back of the line is open
+==================================================  ====================================================================
