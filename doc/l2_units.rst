@@ -280,3 +280,32 @@ W beat and its AW                                   the W beat may share the AW'
 ``INVALIDATES`` at rest, no port reset              equal to the invalidation beats that the cores accepted
 AR of a line                                        never while a fill or an unanswered write-back of the line is open
 ==================================================  ====================================================================
+
+6 Bank testbench readings
+=========================
+
+The unit testbench of ``sau_l2_bank`` plays the ingress, the response unit,
+the memory port and the walker, and reads the bank's ports as below where the
+specification and section 2.2 leave a case open. Cycle ``s`` is the cycle in
+which a new request is admitted (``new_valid_i`` and ``new_accept_o`` high),
+and ``e`` the cycle of a fill's last beat on ``fill_beat_i``.
+
+=====================================================  ====================================================================
+Case                                                   Reading checked
+=====================================================  ====================================================================
+Response of a hit or an error request                  ``bout_o`` and ``done_o`` valid in ``s + 5``
+Uncontended miss, ``fill_req_ready_i`` high            fill read taken in ``s + 4``, ``bout_o`` valid in ``e + 7``
+``bout_o.data``                                        ``READ`` in bits 127 to 0, an atomic's old value in bits 63 to 0, zeros elsewhere
+Admitted ``WRITE`` or atomic without error             ``hazard_o`` valid with its line and pair in ``s + 2``
+Order of one line's answers                            admission order over all ports; error answers (codes 1 to 3) exempt
+``ST_BUS_ERR`` answer                                  required when admitted before the failed fill's read was taken, allowed up to ``e + 8 + 2 × trackers``
+Invalidation to a port in reset                        acknowledged in the cycle after its grant; the bank may also drop it
+Write-back of a line not written since its fill        a failure, because clean victims and clean lines are not written back
+Second fill of a line while its set has seen at most   a failure, because a miss takes an invalid way first
+``ways`` lines since reset or flush
+Walker step result                                     ``walk_result_o`` valid 3 cycles after ``walk_ready_o``
+Walker write-back results                              counted also for steps whose results are ignored after a retry
+``events_o`` at rest                                   misses equal fill reads, write-backs equal ``wb_o`` pushes, atomics equal atomics answered OK, invalidations equal grants when no port was reset
+Fill beats                                             one per cycle, a tracker's beats in order, the first 3 or more cycles after the read is taken
+Write-back answer                                      6 or more cycles after the push on ``wb_o``
+=====================================================  ====================================================================
