@@ -301,8 +301,7 @@ Order of one line's answers                            admission order over all 
 ``ST_BUS_ERR`` answer                                  required when admitted before the failed fill's read was taken, allowed up to ``e + 8 + 2 × trackers``
 Invalidation to a port in reset                        acknowledged in the cycle after its grant; the bank may also drop it
 Write-back of a line not written since its fill        a failure, because clean victims and clean lines are not written back
-Second fill of a line while its set has seen at most   a failure, because a miss takes an invalid way first
-``ways`` lines since reset or flush
+Refill of a line in a set not yet past ``ways`` lines  a failure, because a miss takes an invalid way first
 Walker step result                                     ``walk_result_o`` valid 3 cycles after ``walk_ready_o``
 Walker write-back results                              counted also for steps whose results are ignored after a retry
 ``events_o`` at rest                                   misses equal fill reads, write-backs equal ``wb_o`` pushes, atomics equal atomics answered OK, invalidations equal grants when no port was reset
