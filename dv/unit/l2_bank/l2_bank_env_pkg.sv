@@ -153,7 +153,8 @@ package l2_bank_env_pkg;
       vif.wb_done        = '0;
       vif.walk           = '0;
       repeat (3) @(posedge vif.clk);
-      #1 vif.rst_n = 1'b1;
+      @(negedge vif.clk);
+      vif.rst_n = 1'b1;
       ingress.clear();
       responder.clear();
       memory.clear();
@@ -900,6 +901,24 @@ package l2_bank_env_pkg;
       end_test("random_reset");
     endtask
 
+    // Block reset in mid-traffic, then a request in the first cycle after it
+    task automatic test_block_reset();
+      line_t    pool[$];
+      bank_item item;
+
+      begin_test("block_reset");
+      collide_pool(pool);
+      add_lines(pool, shape.sets - 1, 30, shape.ways + 1);
+      random_traffic(random_cycles / 4, pool, 30);
+      reset_bank();
+      send(item, accelerator(0), L2_READ_LINE, pool[0]);
+      wait_quiet("first request after the reset");
+      model.check(item.accept_cycle >= 0 && item.answer_status == L2_ST_OK, cycle,
+                  "first request after the block reset");
+      random_traffic(random_cycles / 4, pool, 30);
+      end_test("block_reset");
+    endtask
+
     // ========================================================================
     // All tests
     // ========================================================================
@@ -926,6 +945,7 @@ package l2_bank_env_pkg;
       test_random_evict();
       test_random_walk();
       test_random_reset();
+      test_block_reset();
       $display("%s%0d cycles, %0d requests answered", prefix, cycle, model.next_id);
     endtask
   endclass
