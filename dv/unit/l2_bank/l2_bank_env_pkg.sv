@@ -177,6 +177,9 @@ package l2_bank_env_pkg;
     // Every test ends quiet, flushed and with the bank's events matching
     task automatic end_test(string name);
       wait_quiet(name);
+      $display("%s  %0d answered, %0d hazard holds, %0d invalidations, %0d fills, %0d write-backs, %0d bus errors",
+               prefix, model.answered, ingress.hazard_holds, responder.grants, model.fills_seen,
+               model.writebacks_seen, model.bus_errors_seen);
       walk(L2_MAINT_FLUSH);
       model.flushed(cycle);
       model.check(event_misses == model.fills_seen, cycle,
@@ -862,6 +865,9 @@ package l2_bank_env_pkg;
       begin_test("random_collide");
       collide_pool(pool);
       random_traffic(random_cycles, pool, 25);
+      wait_quiet("random collide");
+      model.check(ingress.hazard_holds > 0 && responder.grants > 0, cycle,
+                  "random traffic met no data hazard or no sharer");
       end_test("random_collide");
     endtask
 
@@ -874,6 +880,11 @@ package l2_bank_env_pkg;
       memory.wb_error_percent   = 3;
       responder.ack_max         = 20;
       random_traffic(random_cycles, pool, 20);
+      wait_quiet("random evict");
+      model.check(model.writebacks_seen > 0 && memory.fill_errors > 0 && memory.wb_errors > 0 &&
+                  model.bus_errors_seen > 0, cycle,
+                  $sformatf("random evictions: %0d write-backs, %0d fill and %0d write-back errors",
+                            model.writebacks_seen, memory.fill_errors, memory.wb_errors));
       end_test("random_evict");
     endtask
 
@@ -946,7 +957,7 @@ package l2_bank_env_pkg;
       test_random_walk();
       test_random_reset();
       test_block_reset();
-      $display("%s%0d cycles, %0d requests answered", prefix, cycle, model.next_id);
+      $display("%s%0d cycles, %0d requests", prefix, cycle, model.next_id);
     endtask
   endclass
 

@@ -495,8 +495,10 @@ package l2_bank_model_pkg;
             $sformatf("fill of line %h, whose written data were never written back", line));
       check(sharer_mask(line) == 0 || sharers_excused(line), cycle,
             $sformatf("fill of line %h while cores %h still hold it", line, sharer_mask(line)));
-      // A set that has not yet seen more lines than its ways has evicted nothing
-      if (filled.exists(set) && filled[set].exists(line)) begin
+      // A set that has not yet seen more lines than its ways has evicted
+      // nothing. Lines of failed fills still count, since their ways were
+      // reserved while the reads were out.
+      if (filled.exists(set) && filled[set].exists(line) && filled[set][line] == 2) begin
         check(filled[set].num() > shape.ways, cycle,
               $sformatf("line %h filled again although its set has evicted nothing", line));
       end
@@ -526,7 +528,6 @@ package l2_bank_model_pkg;
           else item.may_bus_err = 1;
         end
         bus_error_until[line] = cycle + window;
-        if (filled.exists(shape.set_of(line))) filled[shape.set_of(line)].delete(line);
         return;
       end
       if (!(lost.exists(line) && lost[line])) begin
@@ -536,6 +537,7 @@ package l2_bank_model_pkg;
       lost[line]  = 0;
       value[line] = memory_line(line);
       sharers[line] = 0;
+      filled[shape.set_of(line)][line] = 2;
     endfunction
 
     function void writeback_pushed(sau_l2_wb_t wb, int cycle);
