@@ -89,6 +89,14 @@ package l2_bank_env_pkg;
     // Order within a cycle: responses, write-backs, fill reads, beats and
     // B responses, invalidations, admissions, walker
     function void sample();
+      if ($isunknown({vif.new_accept, vif.hazard.valid, vif.bout.valid, vif.done.valid,
+                      vif.fill_req.valid, vif.wb.valid, vif.walk_ready, vif.walk_result.valid,
+                      vif.walk_busy})) begin
+        model.check(0, cycle, "unknown valid or ready out of the bank");
+      end
+      for (int p = 0; p < MaxPorts; p++) begin
+        if ($isunknown(vif.inv[p].valid)) model.check(0, cycle, "unknown invalidation valid");
+      end
       if (vif.done.valid || vif.bout.valid) begin
         model.check(vif.done.valid == vif.bout.valid, cycle, "done_o and bout_o differ in valid");
       end
