@@ -140,6 +140,7 @@ class l2_port;
       current = null;
     end else if (valid_drive) begin
       stalls++;
+      if (s.req_ready[id] !== 1'b0) sh.fail($sformatf("port %0d: req_ready_o unknown", id));
     end
 
     // Line beats leave on consecutive cycles

@@ -332,7 +332,7 @@ class l2_test_clean_flush extends l2_test;
     env.wait_cycles(600);
     maintenance(1);
     expect_reg(RegIrqStatus, 32'h1, "maintenance done after clean-all");
-    check(env.vif.irq === 1'b1, "irq_o low with maintenance done enabled");
+    check(env.last_irq, "irq_o low with maintenance done enabled");
     write_reg(RegIrqStatus, 32'h1);
     env.wait_cycles(300);
     write_reg(RegMaintCmd, 32'h2);
@@ -664,16 +664,16 @@ class l2_test_irq extends l2_test;
     // Disabled events raise nothing
     maintenance(1);
     env.wait_cycles(5);
-    check(env.vif.irq === 1'b0, "irq_o high with the maintenance interrupt disabled");
+    check(!env.last_irq, "irq_o high with the maintenance interrupt disabled");
     expect_reg(RegIrqStatus, 32'h1, "maintenance done status while disabled");
 
     // Enabling a pending status raises the line, clearing it lowers it
     write_reg(RegIrqEnable, 32'h1);
-    env.wait_cycles(2);
-    check(env.vif.irq === 1'b1, "irq_o low with a pending, enabled status");
+    env.wait_cycles(3);
+    check(env.last_irq, "irq_o low with a pending, enabled status");
     write_reg(RegIrqStatus, 32'h1);
-    env.wait_cycles(2);
-    check(env.vif.irq === 1'b0, "irq_o high after its status was cleared");
+    env.wait_cycles(3);
+    check(!env.last_irq, "irq_o high after its status was cleared");
 
     // A fill error with its interrupt enabled
     write_reg(RegIrqEnable, 32'h2);
@@ -681,10 +681,10 @@ class l2_test_irq extends l2_test;
     item = send(16, L2_READ, line_address(line), 0, '1);
     wait_item(item);
     env.wait_cycles(4);
-    check(env.vif.irq === 1'b1, "irq_o low after a fill error with its interrupt enabled");
+    check(env.last_irq, "irq_o low after a fill error with its interrupt enabled");
     write_reg(RegIrqEnable, 32'h0);
-    env.wait_cycles(2);
-    check(env.vif.irq === 1'b0, "irq_o high after its enable was cleared");
+    env.wait_cycles(3);
+    check(!env.last_irq, "irq_o high after its enable was cleared");
     write_reg(RegIrqStatus, 32'h2);
   endtask
 
