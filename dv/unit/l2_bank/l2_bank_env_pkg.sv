@@ -422,7 +422,8 @@ package l2_bank_env_pkg;
       items.sort() with (item.accept_cycle);
       foreach (items[i]) begin
         expect_latency(items[i], HitCycles, "same-word atomic");
-        if (i > 0) begin
+        // Park credit allows one a cycle only with more than three entries
+        if (i > 0 && shape.park_entries > 3) begin
           model.check(items[i].accept_cycle == items[i-1].accept_cycle + 1, cycle,
                       "same-word atomics not admitted one a cycle");
         end
