@@ -1,21 +1,21 @@
 # ============================================================================
 # dispatch_ends.sby
-# Dispatcher check, bounded: every accepted job ends once
+# Dispatcher proof: every accepted job ends once
 # ============================================================================
 
 [options]
-mode bmc
-depth 8
-timeout 360
+mode prove
+depth 1
+timeout 600
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 # SYNTHESIS leaves out the design's own concurrent assertions, whose
-# implications the proof front end does not take. Bounded: 8 steps from
-# the block reset, accelerator 0 alone.
-read_slang -DFORMAL -DSYNTHESIS -DDISPATCH_PROVE_ENDS -G Lanes=1 --top sau_dispatch_formal sau_dispatch_pkg.sv sau_ram_1r1w.sv sau_dispatch_queue.sv sau_dispatch_launch.sv dispatch_props.sv dispatch_bind.sv dispatch_formal.sv
+# implications the proof front end does not take. The invariants make the
+# properties inductive in one step. Accelerator 0 alone.
+read_slang -DFORMAL -DSYNTHESIS -DDISPATCH_PROVE_ENDS -DDISPATCH_INVARIANTS -G Lanes=1 --top sau_dispatch_formal sau_dispatch_pkg.sv sau_ram_1r1w.sv sau_dispatch_queue.sv sau_dispatch_launch.sv dispatch_props.sv dispatch_bind.sv dispatch_formal.sv
 prep -top sau_dispatch_formal
 memory_map
 opt -fast

@@ -138,8 +138,8 @@ module sau_dispatch_formal
     always_comb begin
       logic [KeyW-1:0] lead;
 
-      // Requests are taken from R + 1, so no probe comes before R + 4. The
-      // probes start at R + 1 here to reach deeper in a bounded run.
+      // Requests are taken from R + 1, so no probe comes before R + 4. Probes
+      // from R + 1 here cover those and more.
       probe_valid = probe_valid_i[a] && (age != 2'd0);
 
       lead    = probe_key_i[a] - time_key_i;
@@ -244,6 +244,37 @@ module sau_dispatch_formal
         .slot_late_o      (),
         .mon_o            ()
     );
+
+`ifdef DISPATCH_INVARIANTS
+    // Slot pool invariant. The live jobs are read from the checker through
+    // its binding, since the pool alone cannot tell a queued slot from one
+    // whose end is not yet reported.
+    logic [Jobs-1:0] live;
+    logic [Jobs-1:0] exec_hit;
+    logic            pool_quiet;
+    logic            pool_holds;
+    logic            pool_fresh;
+
+    assign live = u_launch.u_dispatch_props.live;
+
+    for (genvar s = 0; s < Jobs; s++) begin : g_exec_hit
+      assign exec_hit[s] = exec_q.slot == SlotW'(s);
+    end
+
+    assign pool_quiet = (age >= 2'd2) || ((live == '0) && !exec_q.valid && (alloc_q == '0));
+    assign pool_holds = (((live | message_q | ended_message) & ~alloc_q) == '0)
+        && ((live & (message_q | ended_message)) == '0)
+        && ((message_q & ended_message) == '0);
+    assign pool_fresh = !exec_q.valid || exec_q.cancel || ((32'(exec_q.slot) < Jobs)
+        && ((exec_hit & alloc_q) != '0)
+        && ((exec_hit & (live | message_q | ended_message)) == '0));
+
+    always_comb begin
+      if (rst_ni) begin
+        pool_a : assert (pool_quiet && pool_holds && pool_fresh);
+      end
+    end
+`endif
 
   end
 

@@ -572,6 +572,17 @@ module sau_dispatch_props
   end
 `endif
 
+`ifdef DISPATCH_INVARIANTS
+  always_comb begin
+    if (rst_ni) begin
+      inv_queue_a : assert (inv_queue);
+      inv_offer_a : assert (inv_offer);
+      inv_running_a : assert (inv_running);
+      inv_read_a : assert (inv_read);
+    end
+  end
+`endif
+
 `ifdef DISPATCH_COVER
   insert_c :
   cover property (@(posedge clk_i) rst_ni && insert);
