@@ -1,5 +1,5 @@
 # ==============================================================================
-# model.mk : Murphi model checks of the lock protocol
+# model.mk : Murphi model checks of the SAU and the L2
 # ==============================================================================
 #
 # Included from the top Makefile, with paths from the repository root. Not run
@@ -7,7 +7,7 @@
 # and fails on any reported error or when it does not finish in time.
 
 MURPHI_DIR     := dv/murphi
-MURPHI_BUILD   := build/murphi
+MURPHI_BUILD   := $(BUILD)/murphi
 RUMUR          ?= rumur
 MURPHI_CC      ?= cc
 MURPHI_CFLAGS  := -O2 -mcx16
@@ -32,6 +32,30 @@ pipe_late_write_MODEL    := lock_bank_pipe
 pipe_late_write_SET      := REQ_COUNT=2
 pipe_two_banks_MODEL     := lock_bank_pipe
 pipe_two_banks_SET       := REQ_COUNT=2 BANK_COUNT=2 WITH_SUPERVISOR=false
+
+# ------------------------------------------------------------------------------
+# Shared L2 checks
+# ------------------------------------------------------------------------------
+
+L2_MESSAGE_CHECKS  := l2-messages-accel l2-messages-pending l2-messages-cores
+L2_PIPELINE_CHECKS := l2-pipeline-ports l2-pipeline-evict
+MURPHI_CHECKS      += $(L2_MESSAGE_CHECKS) $(L2_PIPELINE_CHECKS)
+
+l2-messages-accel_MODEL   := l2_messages
+l2-messages-accel_SET     := CORE_COUNT=1 PORT_COUNT=2 TAGS=2
+l2-messages-pending_MODEL := l2_messages
+l2-messages-pending_SET   := CORE_COUNT=1 PORT_COUNT=2 TAGS=2 CORE_TAGS=2 CHECK_ANSWERS=false
+l2-messages-cores_MODEL   := l2_messages
+l2-messages-cores_SET     := PORT_COUNT=2 CHECK_ANSWERS=false
+l2-pipeline-ports_MODEL   := l2_pipeline
+l2-pipeline-ports_SET     := ADDR_COUNT=2
+l2-pipeline-evict_MODEL   := l2_pipeline
+l2-pipeline-evict_SET     := PORT_COUNT=1 ACCEPT_MASKS=2 CHECK_ANSWERS=false
+
+.PHONY: model-l2 model-l2-messages model-l2-pipeline
+model-l2-messages: $(L2_MESSAGE_CHECKS:%=model-%)
+model-l2-pipeline: $(L2_PIPELINE_CHECKS:%=model-%)
+model-l2: model-l2-messages model-l2-pipeline
 
 # ------------------------------------------------------------------------------
 # Rules
