@@ -149,7 +149,8 @@ package l2_bank_env_pkg;
     // ========================================================================
     // Reset and test frame
     // ========================================================================
-    task automatic reset_bank();
+    // Block reset asserted with every input idle
+    function void hold_reset();
       vif.rst_n          = 1'b0;
       vif.new_valid      = 1'b0;
       vif.new_req        = '0;
@@ -160,6 +161,10 @@ package l2_bank_env_pkg;
       vif.fill_beat      = '0;
       vif.wb_done        = '0;
       vif.walk           = '0;
+    endfunction
+
+    task automatic reset_bank();
+      hold_reset();
       repeat (3) @(posedge vif.clk);
       @(negedge vif.clk);
       vif.rst_n = 1'b1;

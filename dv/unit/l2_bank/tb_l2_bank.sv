@@ -38,10 +38,11 @@ module tb_l2_bank;
     int      passed;
     int      failed;
 
-    small_bus.rst_n = 1'b0;
     full_env   = new(full_bus, L2FullCfg, "full", 3000);
     formal_env = new(small_bus, L2FormalCfg, "formal", 3000);
+    formal_env.hold_reset();
     full_env.run_all();
+    full_env.hold_reset();
     formal_env.run_all();
     passed = full_env.model.passed + formal_env.model.passed;
     failed = full_env.model.failed + formal_env.model.failed;
