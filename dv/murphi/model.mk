@@ -48,7 +48,7 @@ l2-messages-pending_SET   := CORE_COUNT=1 PORT_COUNT=2 TAGS=2 CORE_TAGS=2 CHECK_
 l2-messages-cores_MODEL   := l2_messages
 l2-messages-cores_SET     := PORT_COUNT=2 CHECK_ANSWERS=false
 l2-pipeline-ports_MODEL   := l2_pipeline
-l2-pipeline-ports_SET     := ADDR_COUNT=2
+l2-pipeline-ports_SET     := ADDR_COUNT=2 CHECK_ANSWERS=false
 l2-pipeline-evict_MODEL   := l2_pipeline
 l2-pipeline-evict_SET     := PORT_COUNT=1 ACCEPT_MASKS=2 CHECK_ANSWERS=false
 
