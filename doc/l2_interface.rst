@@ -265,7 +265,9 @@ read hit the line's performed value or its own later write.
    four beats make it valid.
 2. A write that hits a valid line updates the L1 copy and sends ``WRITE``
    with ``keep`` set. A write to an invalid or pending line sends ``WRITE``
-   with ``keep`` clear and leaves the L1 line as it is.
+   with ``keep`` clear and leaves the L1 line as it is, except that a
+   pending line is marked. The fill of a marked line answers the read that
+   missed and leaves the line invalid.
 3. An invalidation is applied when it is accepted. It drops a valid line and
    is ignored by an invalid or pending line, because the fill of a pending
    line was sent after the invalidation and is newer.
@@ -375,7 +377,8 @@ line form a chain in park order.
 
 An entry becomes ready when what it waits for is done: its tracker's work is
 done (section 6.8), any tracker ends, or the entry ahead of it leaves the
-buffer. Ready entries are re-admitted one per cycle, the oldest first, ahead
+buffer. An entry that parks on a tracker whose work is already done, or on
+the free trackers in a cycle in which a tracker ends, is ready at once. Ready entries are re-admitted one per cycle, the oldest first, ahead
 of new requests. A re-admitted request keeps its entry until it has passed
 the decision stage, so the line stays held against younger requests. There
 it leaves the buffer, or parks again in its old place in the order, ahead of
@@ -694,3 +697,135 @@ Port reset and a queued request                       the request is discarded a
 Port reset and an admitted request                    performed; its response discarded
 Walker step and a held line or reserved way           the step is tried again later
 ====================================================  =====================================================================
+
+13 Protocol models
+==================
+
+13.1 Runs
+---------
+
+The coherence protocol and the bank pipeline were checked with two Murphi
+models before the tag pipeline and trackers were written. The message model
+covers cores with L1s that follow section 4.4, the accelerator, one set of
+one way for two addresses, the directory, the trackers, the park buffer and
+ordered response channels with their invalidation slots. The pipeline model
+is one bank cycle by cycle as section 6 fixes it. Both check that every read
+returns the performed value, that a valid L1 copy holds the performed value
+or its core's own later write, per-port order on a line, that every request
+is answered exactly once, and that the block never reaches a stuck state.
+The run l2-messages-accel also checks that every request can still be
+answered from every state. The pipeline model also checks that a macro pair
+is never read and written in one cycle, that no request is performed on a
+busy line, that no two trackers work on one line and that a reserved way is
+never hit.
+
+The runs are listed below. Every run ended with no error. Both models were
+run at the formal size of trackers, park entries and write-back buffers with
+at most two requests in flight, and neither was run with two cores, the
+accelerator and three addresses at once, because those runs did not finish
+within five minutes.
+
+===================  ===============================================  ========================================
+Run                  Size                                             Left out
+===================  ===============================================  ========================================
+l2-messages-accel    1 core, 1 accelerator, 2 addresses               a second core, a write to a pending line
+l2-messages-pending  1 core, 1 accelerator, 2 addresses, 2 tags each  a second core, the progress check
+l2-messages-cores    2 cores, 2 addresses                             the accelerator, the progress check
+l2-pipeline-ports    2 cores, 1 set of 2 ways, 2 addresses            evictions, the progress check
+l2-pipeline-evict    1 core, 1 set of 2 ways, 3 addresses             another core, the progress check
+===================  ===============================================  ========================================
+
+Neither model covers error responses, bus errors, port resets, the drain
+handshake or the maintenance walker.
+
+13.2 Counterexamples
+--------------------
+
+The models found the two faults below in the rules as first written. Both
+rules were changed, and both models pass with the changes.
+
+**Write to a pending line.** A core misses on line X and sends
+``READ_LINE``, then writes X with ``keep`` clear because the line is
+pending. The ``READ_LINE`` is performed first and its fill is sent with the
+old value. The core accepts the fill and the line becomes valid, so a read
+of X hits and returns a value older than the core's own write until the
+write's invalidation arrives. The fix is in rule 2 of section 4.4: a write
+marks a pending line, and the fill of a marked line answers the read that
+missed and leaves the line invalid.
+
+**Wake-up lost at parking.** A miss on line X evicts the dirty line V, whose
+evict tracker holds V until its write-back is answered. An atomic of V
+reaches the decision in the cycle in which the B response arrives. The
+decision sees the tracker still working and parks the atomic on it, and the
+tracker's work-done event falls in that same cycle, before the entry exists.
+The atomic is never re-admitted, and the next request of V from its port
+chains behind it, so the port stops. A miss that parks on the free trackers
+in the cycle in which a tracker ends meets the same race. The fix is in
+section 6.5: an entry that parks on a tracker whose work is already done, or
+on the free trackers in a cycle in which a tracker ends, is ready at once.
+The model shows the first case. The second is closed by the same rule and
+was not shown separately.
+
+The pipeline model also confirms three rules of section 6.7 by failing
+without them. Without decision forwarding, two ``READ_LINE`` requests of one
+line in consecutive cycles both read the old sharer vector, and the second
+decision erases the first core's bit, so its copy is never invalidated.
+Without row forwarding, a request right behind a fill reads the data row
+before the fill's write has landed. Without the read hold, a read two cycles
+behind a write of another line in the same macro pair meets the write in the
+macro in one cycle.
+
+13.3 Decisions
+--------------
+
+The models took the decisions below where this specification is silent. The
+bank's RTL follows them.
+
+1. A ``WRITE`` or atomic that hits with cores to invalidate while no tracker
+   is free parks on the free trackers.
+2. A miss whose victim is valid, clean and has no sharers still needs two
+   free trackers. The victim's tracker has no work and is freed in the
+   decision cycle.
+3. The victim's row is read only when the victim is dirty.
+4. Row forwarding and the read hold compare the set and way of the data
+   access, so a victim read takes the row of a write to the victim line
+   from the pipeline.
+5. A fill tracker's work is done at the fill's admission and its end at the
+   fill's decision. The end readies the entries waiting on the free
+   trackers.
+6. A chained entry is ready when no older entry of its line is left in the
+   park buffer.
+7. When several trackers have an invalidation for a port with a free slot,
+   the lowest-numbered tracker goes first, as section 7.3 gives for one
+   bank. The message model lets any of them go first.
+8. A request is performed at its decision. Data are checked at the data-out
+   stage against the line's value at that decision.
+
+13.4 Tests
+----------
+
+Each counterexample is a top-level test of the L2's testbench. The cases are
+listed below.
+
+=============================  ==================================================  ==================================================
+Test                           Stimulus                                            Expected outcome
+=============================  ==================================================  ==================================================
+Write to a pending line        core 0 sends ``READ_LINE`` X, then ``WRITE`` X      core 0's L1 model leaves X invalid after the
+                               with ``keep`` clear before the fill arrives         fill, and its next read of X misses and returns
+                                                                                   the written value
+Park as an evict ends          core 0 makes line V dirty, then misses on X so      the atomic is re-admitted after the write-back
+                               that V is evicted, and sends an atomic of V that    and answered, and core 0's next request of V is
+                               is decided in the cycle of the write-back's B       answered
+                               response
+Park in the cycle of an end    two misses fill both trackers; a third miss of      the third miss is re-admitted and answered after
+                               another line is decided in the cycle in which       the tracker ends
+                               the last invalidation of a tracker is accepted
+Back-to-back ``READ_LINE``     cores 0 and 1 send ``READ_LINE`` X in consecutive   a later accelerator ``WRITE`` X invalidates both
+                               cycles on a resident line                           cores
+Read behind a fill             a request of line X admitted in the cycle after     the response carries the filled data
+                               the fill of X
+Read two behind a write        a ``READ_LINE`` of line Y two cycles behind a       the read is held one cycle in arbitration and
+                               ``WRITE`` of line X in the same set                 returns Y's data; no macro sees a read and a
+                                                                                   write in one cycle
+=============================  ==================================================  ==================================================
+
