@@ -378,10 +378,11 @@ line form a chain in park order.
 An entry becomes ready when what it waits for is done: its tracker's work is
 done (section 6.8), any tracker ends, or the entry ahead of it leaves the
 buffer. An entry that parks on a tracker whose work is already done, or on
-the free trackers in a cycle in which a tracker ends, is ready at once. Ready entries are re-admitted one per cycle, the oldest first, ahead
-of new requests. A re-admitted request keeps its entry until it has passed
-the decision stage, so the line stays held against younger requests. There
-it leaves the buffer, or parks again in its old place in the order, ahead of
+the free trackers in a cycle in which a tracker ends, is ready at once.
+Ready entries are re-admitted one per cycle, the oldest first, ahead of new
+requests. A re-admitted request keeps its entry until it has passed the
+decision stage, so the line stays held against younger requests. There it
+leaves the buffer, or parks again in its old place in the order, ahead of
 every request parked after it.
 
 A new request is admitted only while the free entries outnumber the new
