@@ -1,6 +1,6 @@
-=========================================
+==========================================
 Siwa-SAU Shared L2 Interface Specification
-=========================================
+==========================================
 
 1 Description
 =============
@@ -690,7 +690,7 @@ Park buffer without room                              new requests are not admit
 Output queue without room for a response              the port is passed over until beats leave
 Two banks' responses to one port in one cycle         enter in bank order
 Invalidation with the port's slot taken               waits in its tracker; invalidations to other ports go ahead
-Data read two cycles behind a write of its macro pair  the read waits in arbitration (section 6.7)
+Read two cycles behind a write of its macro pair      the read waits in arbitration (section 6.7)
 Fill, re-admission, walker and new request            priority in the order of section 6.2
 Two banks' reads or write-backs on AXI                round robin over the banks
 Drain rise and a write handshake in one cycle         the write counts in the new epoch
