@@ -348,4 +348,97 @@ package sau_l2_pkg;
     logic [PortW-1:0]       invalidations;
   } sau_l2_events_t;
 
+  // ==========================================================================
+  // Bank internals
+  // ==========================================================================
+  // Sized for the full bank. A configuration uses the low trackers, entries
+  // and ways.
+  localparam int unsigned MaxTrackers = 8;
+  localparam int unsigned MaxEntries  = 8;
+  localparam int unsigned MaxWays     = 8;
+  localparam int unsigned EntryW      = 3;
+  localparam int unsigned L2SetW      = 6;
+  localparam int unsigned L2WayW      = 3;
+  localparam int unsigned SharerW     = 16;
+  localparam int unsigned TagFieldW   = 32;
+  localparam int unsigned LruW        = MaxWays - 1;
+
+  typedef enum logic [1:0] {
+    L2_TRK_FILL  = 2'h0,
+    L2_TRK_INV   = 2'h1,
+    L2_TRK_EVICT = 2'h2,
+    L2_TRK_CLEAN = 2'h3
+  } sau_l2_trk_kind_e;
+
+  typedef enum logic [1:0] {
+    L2_WAIT_TRACKER = 2'h0,
+    L2_WAIT_FREE    = 2'h1,
+    L2_WAIT_ENTRY   = 2'h2
+  } sau_l2_wait_e;
+
+  // Tracker as the decision sees it
+  typedef struct packed {
+    logic                   valid;
+    logic                   excludes;
+    logic [LineAddrW-1:0]   line;
+    logic [L2SetW-1:0]      set;
+    logic [L2WayW-1:0]      way;
+  } sau_l2_trk_view_t;
+
+  // Park entry as the decision sees it
+  typedef struct packed {
+    logic                   valid;
+    logic [LineAddrW-1:0]   line;
+  } sau_l2_entry_view_t;
+
+  // Gathered fill offered to the arbitration
+  typedef struct packed {
+    logic                   valid;
+    logic [TrackerW-1:0]    tracker;
+    logic [LineAddrW-1:0]   line;
+    logic [L2WayW-1:0]      way;
+  } sau_l2_fill_offer_t;
+
+  // Ready parked request offered for re-admission
+  typedef struct packed {
+    logic                   valid;
+    logic [EntryW-1:0]      entry;
+    logic                   bus_error;
+    sau_l2_breq_t           req;
+  } sau_l2_readmit_t;
+
+  // Tracker taken at the decision
+  typedef struct packed {
+    logic                   valid;
+    logic [TrackerW-1:0]    tracker;
+    sau_l2_trk_kind_e       kind;
+    logic                   walk;
+    logic                   writeback;
+    logic [SharerW-1:0]     sharers;
+    logic [LineAddrW-1:0]   line;
+    logic [L2SetW-1:0]      set;
+    logic [L2WayW-1:0]      way;
+  } sau_l2_trk_take_t;
+
+  // Park buffer change at the decision
+  typedef struct packed {
+    logic                   park;
+    logic                   leave;
+    logic                   readmitted;
+    logic [EntryW-1:0]      entry;
+    sau_l2_wait_e           wait_kind;
+    logic [EntryW-1:0]      wait_entry;
+    logic [TrackerW-1:0]    wait_tracker;
+    sau_l2_breq_t           req;
+  } sau_l2_park_t;
+
+  // Decision results for the trackers and the park buffer. The first take
+  // is a fill, invalidate or walker tracker, the second a victim's.
+  typedef struct packed {
+    sau_l2_trk_take_t [1:0] take;
+    logic                   fill_passed;
+    logic [TrackerW-1:0]    fill_tracker;
+    sau_l2_park_t           park;
+  } sau_l2_decide_t;
+
 endpackage
