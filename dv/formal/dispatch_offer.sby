@@ -9,7 +9,8 @@ depth 1
 timeout 600
 
 [engines]
-smtbmc bitwuzla
+# State held as bit vectors took about a third less solver time.
+smtbmc --stbv bitwuzla
 
 [script]
 # SYNTHESIS leaves out the design's own concurrent assertions, whose

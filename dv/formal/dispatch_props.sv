@@ -584,6 +584,33 @@ module sau_dispatch_props
 `endif
 
 `ifdef DISPATCH_COVER
+  // Fill and drain without a fault
+  logic full_now;
+  logic filled_q;
+  logic drain_cancel_q;
+  logic drain_drop_q;
+  logic drain_fault_q;
+
+  assign full_now = queued_q == '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q       <= 1'b0;
+      drain_cancel_q <= 1'b0;
+      drain_drop_q   <= 1'b0;
+      drain_fault_q  <= 1'b0;
+    end else begin
+      filled_q       <= filled_q || full_now;
+      drain_cancel_q <= drain_cancel_q || ((filled_q || full_now) && exec_removed_i);
+      drain_drop_q   <= drain_drop_q || ((filled_q || full_now) && drop_i);
+      drain_fault_q  <= drain_fault_q || ((filled_q || full_now) && fault_i);
+    end
+  end
+
+  drain_c :
+  cover property (@(posedge clk_i) rst_ni && filled_q && drain_cancel_q && drain_drop_q
+                                  && !drain_fault_q && (queued_q == '0));
+
   insert_c :
   cover property (@(posedge clk_i) rst_ni && insert);
   start_c :
