@@ -1,0 +1,590 @@
+// ============================================================================
+// sau_l2_track.sv
+// L2 bank line trackers and park buffer
+// ============================================================================
+module sau_l2_track
+  import sau_l2_pkg::*;
+#(
+  parameter sau_l2_cfg_t Cfg  = L2FullCfg,
+  parameter int unsigned Bank = 0,
+
+  localparam int unsigned NumPorts = Cfg.num_ports,
+  localparam int unsigned Trackers = Cfg.trackers,
+  localparam int unsigned Entries  = Cfg.park_entries
+) (
+  input logic clk_i,
+  // Assertions sample the reset as their disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Tag pipeline
+  output sau_l2_trk_view_t   [Trackers-1:0]              trk_view_o,
+  output sau_l2_entry_view_t [ Entries-1:0]              entry_view_o,
+  output logic               [ Entries-1:0][Entries-1:0] entry_older_o,
+  output sau_l2_fill_offer_t                             fill_offer_o,
+  output sau_l2_readmit_t                                readmit_o,
+  output logic                                           wb_free_o,
+  input  logic                                           fill_take_i,
+  input  logic                                           readmit_take_i,
+  input  sau_l2_decide_t                                 decide_i,
+
+  // Data path
+  input  logic [TrackerW-1:0] fill_tracker_i,
+  output logic [   LineW-1:0] fill_data_o,
+
+  // Memory port
+  output sau_l2_fill_req_t  fill_req_o,
+  input  logic              fill_req_ready_i,
+  input  sau_l2_fill_beat_t fill_beat_i,
+  input  sau_l2_wb_done_t   wb_done_i,
+
+  // Invalidations
+  output sau_l2_inv_t     [NumPorts-1:0] inv_o,
+  input  logic            [NumPorts-1:0] inv_grant_i,
+  input  sau_l2_inv_ack_t [NumPorts-1:0] inv_ack_i,
+
+  output logic walk_busy_o
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int unsigned NumCores      = Cfg.num_cores;
+  localparam int unsigned WbBuffers     = Cfg.wb_buffers;
+  localparam int unsigned WbCountW      = $clog2(WbBuffers + 1);
+  localparam int unsigned Beats         = BeatsPerLine;
+  localparam logic [Beats-1:0] AllBeats = '1;
+
+  if (NumCores > SharerW) begin : g_bad_cores
+    $error("sau_l2_track: more cores than sharer bits");
+  end
+
+  // ==========================================================================
+  // Tracker state
+  // ==========================================================================
+  logic             [Trackers-1:0]                            trk_valid_q;
+  sau_l2_trk_kind_e [Trackers-1:0]                            trk_kind_q;
+  logic             [Trackers-1:0]                            trk_walk_q;
+  logic             [Trackers-1:0][LineAddrW-1:0]             trk_line_q;
+  logic             [Trackers-1:0][   L2SetW-1:0]             trk_set_q;
+  logic             [Trackers-1:0][   L2WayW-1:0]             trk_way_q;
+  logic             [Trackers-1:0]                            trk_read_q;
+  logic             [Trackers-1:0][    Beats-1:0]             trk_beats_q;
+  logic             [Trackers-1:0]                            trk_error_q;
+  logic             [Trackers-1:0]                            trk_admitted_q;
+  logic             [Trackers-1:0]                            trk_fresh_q;
+  logic             [Trackers-1:0][  SharerW-1:0]             trk_pending_q;
+  logic             [Trackers-1:0][  SharerW-1:0]             trk_sent_q;
+  logic             [Trackers-1:0]                            trk_wb_q;
+  logic             [Trackers-1:0][ Trackers-1:0]             trk_older_q;
+  logic             [Trackers-1:0][    Beats-1:0][ChunkW-1:0] gather_q;
+  logic             [WbCountW-1:0]                            wb_free_q;
+
+  // ==========================================================================
+  // Park buffer state
+  // ==========================================================================
+  logic             [ Entries-1:0]                            entry_valid_q;
+  sau_l2_breq_t     [ Entries-1:0]                            entry_req_q;
+  logic             [ Entries-1:0][LineAddrW-1:0]             entry_line_q;
+  sau_l2_wait_e     [ Entries-1:0]                            entry_wait_q;
+  logic             [ Entries-1:0][   EntryW-1:0]             entry_ahead_q;
+  logic             [ Entries-1:0][ TrackerW-1:0]             entry_tracker_q;
+  logic             [ Entries-1:0]                            entry_ready_q;
+  logic             [ Entries-1:0]                            entry_flight_q;
+  logic             [ Entries-1:0]                            entry_bus_error_q;
+  logic             [ Entries-1:0][  Entries-1:0]             entry_older_q;
+
+  // ==========================================================================
+  // Views for the decision
+  // ==========================================================================
+  always_comb begin
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      trk_view_o[tracker].valid    = trk_valid_q[tracker];
+      trk_view_o[tracker].excludes = trk_valid_q[tracker] && (trk_kind_q[tracker] != L2_TRK_EVICT);
+      trk_view_o[tracker].line     = trk_line_q[tracker];
+      trk_view_o[tracker].set      = trk_set_q[tracker];
+      trk_view_o[tracker].way      = trk_way_q[tracker];
+    end
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      entry_view_o[entry].valid = entry_valid_q[entry];
+      entry_view_o[entry].line  = entry_line_q[entry];
+    end
+  end
+
+  assign entry_older_o = entry_older_q;
+
+  // Write-back errors are logged by the memory port
+  logic unused_wb_error;
+  assign unused_wb_error = wb_done_i.error;
+  assign wb_free_o       = wb_free_q != '0;
+  assign walk_busy_o     = |(trk_valid_q & trk_walk_q);
+
+  // ==========================================================================
+  // Fill reads and gathering
+  // ==========================================================================
+  logic                hold_valid_q;
+  logic [TrackerW-1:0] hold_tracker_q;
+  logic [TrackerW-1:0] read_tracker;
+  logic                read_any;
+  logic                read_taken;
+
+  // A read offered and not taken stays offered, so the request is stable
+  always_comb begin
+    read_any     = 1'b0;
+    read_tracker = '0;
+    for (int unsigned tracker = Trackers; tracker > 0; tracker--) begin
+      if (trk_valid_q[tracker-1] && (trk_kind_q[tracker-1] == L2_TRK_FILL) &&
+          trk_read_q[tracker-1]) begin
+        read_any     = 1'b1;
+        read_tracker = TrackerW'(tracker - 1);
+      end
+    end
+    if (hold_valid_q) begin
+      read_tracker = hold_tracker_q;
+    end
+  end
+
+  always_comb begin
+    fill_req_o         = '0;
+    fill_req_o.valid   = read_any;
+    fill_req_o.tracker = read_tracker;
+    fill_req_o.line    = trk_line_q[read_tracker];
+  end
+
+  assign read_taken = fill_req_o.valid && fill_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q   <= 1'b0;
+      hold_tracker_q <= '0;
+    end else begin
+      hold_valid_q   <= fill_req_o.valid && !fill_req_ready_i;
+      hold_tracker_q <= read_tracker;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_beat_i.valid) begin
+      gather_q[fill_beat_i.tracker][fill_beat_i.beat] <= fill_beat_i.data;
+    end
+  end
+
+  assign fill_data_o = gather_q[fill_tracker_i];
+
+  // Gathered fills, offered oldest tracker first
+  logic [Trackers-1:0][Trackers-1:0] trk_older_than;
+  logic [Trackers-1:0] gathered;
+  logic [Trackers-1:0] fill_ready;
+  logic [Trackers-1:0] fill_failed;
+
+  always_comb begin
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      gathered[tracker]    = trk_valid_q[tracker] && (trk_kind_q[tracker] == L2_TRK_FILL) &&
+                             (trk_beats_q[tracker] == AllBeats) && !trk_admitted_q[tracker];
+      fill_ready[tracker] = gathered[tracker] && !trk_error_q[tracker];
+      fill_failed[tracker] = gathered[tracker] && trk_error_q[tracker];
+    end
+
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      for (int unsigned other = 0; other < Trackers; other++) begin
+        trk_older_than[tracker][other] = trk_older_q[other][tracker];
+      end
+    end
+
+    fill_offer_o = '0;
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      if (fill_ready[tracker] && !(|(fill_ready & trk_older_than[tracker]))) begin
+        fill_offer_o.valid   = 1'b1;
+        fill_offer_o.tracker = TrackerW'(tracker);
+        fill_offer_o.line    = trk_line_q[tracker];
+        fill_offer_o.way     = trk_way_q[tracker];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Invalidation offers
+  // ==========================================================================
+  logic [NumPorts-1:0][TrackerW-1:0] offer_tracker;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      inv_o[port]         = '0;
+      offer_tracker[port] = '0;
+      if (port < NumCores) begin
+        for (int unsigned tracker = Trackers; tracker > 0; tracker--) begin
+          if (trk_valid_q[tracker-1] && !trk_fresh_q[tracker-1] &&
+              trk_pending_q[tracker-1][port]) begin
+            inv_o[port].valid   = 1'b1;
+            offer_tracker[port] = TrackerW'(tracker - 1);
+          end
+        end
+      end
+      inv_o[port].tracker = offer_tracker[port];
+      inv_o[port].line    = trk_line_q[offer_tracker[port]];
+    end
+  end
+
+  // ==========================================================================
+  // Tracker work and ends
+  // ==========================================================================
+  logic [Trackers-1:0][SharerW-1:0] pending_next;
+  logic [Trackers-1:0][SharerW-1:0] sent_next;
+  logic [Trackers-1:0]              wb_next;
+  logic [Trackers-1:0]              trk_end;
+  logic [Trackers-1:0]              work_done;
+  logic                             any_end;
+
+  always_comb begin
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      pending_next[tracker] = trk_pending_q[tracker];
+      sent_next[tracker]    = trk_sent_q[tracker];
+      for (int unsigned port = 0; port < NumCores; port++) begin
+        if (inv_grant_i[port] && inv_o[port].valid && (32'(offer_tracker[port]) == tracker)) begin
+          pending_next[tracker][port] = 1'b0;
+          sent_next[tracker][port]    = 1'b1;
+        end
+        if (inv_ack_i[port].valid && (32'(inv_ack_i[port].tracker) == tracker)) begin
+          sent_next[tracker][port] = 1'b0;
+        end
+      end
+      wb_next[tracker] = trk_wb_q[tracker] &&
+                         !(wb_done_i.valid && (32'(wb_done_i.tracker) == tracker));
+
+      // A fill ends at its decision or when its read fails, the other kinds
+      // when their invalidations are gone and the write-back is answered
+      if (trk_kind_q[tracker] == L2_TRK_FILL) begin
+        trk_end[tracker] = trk_valid_q[tracker] &&
+                           ((decide_i.fill_passed && (32'(decide_i.fill_tracker) == tracker)) ||
+                            fill_failed[tracker]);
+        work_done[tracker] = (fill_take_i && (32'(fill_offer_o.tracker) == tracker)) ||
+                             fill_failed[tracker];
+      end else begin
+        trk_end[tracker] = trk_valid_q[tracker] && (pending_next[tracker] == '0) &&
+                           (sent_next[tracker] == '0) && !wb_next[tracker];
+        work_done[tracker] = trk_end[tracker];
+      end
+    end
+    any_end = |trk_end;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_valid_q    <= '0;
+      trk_kind_q     <= '{default: L2_TRK_FILL};
+      trk_walk_q     <= '0;
+      trk_read_q     <= '0;
+      trk_beats_q    <= '0;
+      trk_error_q    <= '0;
+      trk_admitted_q <= '0;
+      trk_fresh_q    <= '0;
+      trk_pending_q  <= '0;
+      trk_sent_q     <= '0;
+      trk_wb_q       <= '0;
+      trk_older_q    <= '0;
+    end else begin
+      for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+        trk_pending_q[tracker] <= pending_next[tracker];
+        trk_sent_q[tracker]    <= sent_next[tracker];
+        trk_wb_q[tracker]      <= wb_next[tracker];
+        trk_fresh_q[tracker]   <= 1'b0;
+        if (trk_end[tracker]) begin
+          trk_valid_q[tracker] <= 1'b0;
+          trk_walk_q[tracker]  <= 1'b0;
+        end
+        if (read_taken && (32'(read_tracker) == tracker)) begin
+          trk_read_q[tracker] <= 1'b0;
+        end
+        if (fill_beat_i.valid && (32'(fill_beat_i.tracker) == tracker)) begin
+          trk_beats_q[tracker][fill_beat_i.beat] <= 1'b1;
+          if (fill_beat_i.error) begin
+            trk_error_q[tracker] <= 1'b1;
+          end
+        end
+        if (fill_take_i && (32'(fill_offer_o.tracker) == tracker)) begin
+          trk_admitted_q[tracker] <= 1'b1;
+        end
+      end
+
+      // Trackers taken by the decision, the first older than the second
+      for (int unsigned take = 0; take < 2; take++) begin
+        if (decide_i.take[take].valid) begin
+          trk_valid_q[decide_i.take[take].tracker]    <= 1'b1;
+          trk_kind_q[decide_i.take[take].tracker]     <= decide_i.take[take].kind;
+          trk_walk_q[decide_i.take[take].tracker]     <= decide_i.take[take].walk;
+          trk_read_q[decide_i.take[take].tracker]     <= decide_i.take[take].kind == L2_TRK_FILL;
+          trk_beats_q[decide_i.take[take].tracker]    <= '0;
+          trk_error_q[decide_i.take[take].tracker]    <= 1'b0;
+          trk_admitted_q[decide_i.take[take].tracker] <= 1'b0;
+          trk_fresh_q[decide_i.take[take].tracker]    <= 1'b1;
+          trk_pending_q[decide_i.take[take].tracker]  <= decide_i.take[take].sharers;
+          trk_sent_q[decide_i.take[take].tracker]     <= '0;
+          trk_wb_q[decide_i.take[take].tracker]       <= decide_i.take[take].writeback;
+          for (int unsigned other = 0; other < Trackers; other++) begin
+            trk_older_q[other][decide_i.take[take].tracker] <=
+                trk_valid_q[other] && !trk_end[other];
+            trk_older_q[decide_i.take[take].tracker][other] <= 1'b0;
+          end
+        end
+      end
+      if (decide_i.take[0].valid && decide_i.take[1].valid) begin
+        trk_older_q[decide_i.take[0].tracker][decide_i.take[1].tracker] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned take = 0; take < 2; take++) begin
+      if (decide_i.take[take].valid) begin
+        trk_line_q[decide_i.take[take].tracker] <= decide_i.take[take].line;
+        trk_set_q[decide_i.take[take].tracker]  <= decide_i.take[take].set;
+        trk_way_q[decide_i.take[take].tracker]  <= decide_i.take[take].way;
+      end
+    end
+  end
+
+  // Write-back buffers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_free_q <= WbCountW'(WbBuffers);
+    end else begin
+      wb_free_q <= wb_free_q + WbCountW'(wb_done_i.valid) -
+                   WbCountW'(decide_i.take[0].valid && decide_i.take[0].writeback) -
+                   WbCountW'(decide_i.take[1].valid && decide_i.take[1].writeback);
+    end
+  end
+
+  // ==========================================================================
+  // Park entries
+  // ==========================================================================
+  logic [Entries-1:0][Entries-1:0] entry_older_than;
+  logic [Entries-1:0]              chain_ready;
+  logic [Entries-1:0]              eligible;
+  logic [Entries-1:0]              line_failed;
+  logic                            park_ready;
+  logic                            park_failed;
+  logic [ EntryW-1:0]              park_entry;
+
+  // A chained entry is ready once the entry ahead of it has left, which a
+  // younger entry in its place also shows
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      chain_ready[entry] = !entry_valid_q[entry_ahead_q[entry]] ||
+                           !entry_older_q[entry_ahead_q[entry]][entry];
+      eligible[entry]    = entry_valid_q[entry] && !entry_flight_q[entry] &&
+                           ((entry_wait_q[entry] == L2_WAIT_ENTRY) ? chain_ready[entry] :
+                                                                      entry_ready_q[entry]);
+      line_failed[entry] = 1'b0;
+      for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+        if (fill_failed[tracker] && (trk_line_q[tracker] == entry_line_q[entry])) begin
+          line_failed[entry] = 1'b1;
+        end
+      end
+    end
+
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      for (int unsigned other = 0; other < Entries; other++) begin
+        entry_older_than[entry][other] = entry_older_q[other][entry];
+      end
+    end
+
+    readmit_o = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (eligible[entry] && !(|(eligible & entry_older_than[entry]))) begin
+        readmit_o.valid     = 1'b1;
+        readmit_o.entry     = EntryW'(entry);
+        readmit_o.bus_error = entry_bus_error_q[entry];
+        readmit_o.req       = entry_req_q[entry];
+      end
+    end
+  end
+
+  // Readiness of the entry the decision parks, which must see the events
+  // of its own cycle
+  always_comb begin
+    park_entry = decide_i.park.entry;
+    case (decide_i.park.wait_kind)
+      L2_WAIT_TRACKER: begin
+        park_ready = work_done[decide_i.park.wait_tracker] ||
+                     ((trk_kind_q[decide_i.park.wait_tracker] == L2_TRK_FILL) &&
+                      trk_admitted_q[decide_i.park.wait_tracker]);
+      end
+      L2_WAIT_FREE: park_ready = any_end;
+      default:      park_ready = 1'b0;
+    endcase
+    park_failed = 1'b0;
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      if (fill_failed[tracker] &&
+          (trk_line_q[tracker] == decide_i.park.req.addr[L2AddrW-1:LineOffW])) begin
+        park_failed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q     <= '0;
+      entry_wait_q      <= '{default: L2_WAIT_FREE};
+      entry_ahead_q     <= '0;
+      entry_tracker_q   <= '0;
+      entry_ready_q     <= '0;
+      entry_flight_q    <= '0;
+      entry_bus_error_q <= '0;
+      entry_older_q     <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (entry_wait_q[entry] == L2_WAIT_TRACKER && work_done[entry_tracker_q[entry]]) begin
+          entry_ready_q[entry] <= 1'b1;
+        end
+        if (entry_wait_q[entry] == L2_WAIT_FREE && any_end) begin
+          entry_ready_q[entry] <= 1'b1;
+        end
+        if (line_failed[entry]) begin
+          entry_bus_error_q[entry] <= 1'b1;
+        end
+      end
+
+      if (readmit_take_i) begin
+        entry_flight_q[readmit_o.entry] <= 1'b1;
+        entry_ready_q[readmit_o.entry]  <= 1'b0;
+      end
+
+      if (decide_i.park.leave) begin
+        entry_valid_q[decide_i.park.entry]  <= 1'b0;
+        entry_flight_q[decide_i.park.entry] <= 1'b0;
+      end
+
+      if (decide_i.park.park) begin
+        entry_valid_q[park_entry]   <= 1'b1;
+        entry_wait_q[park_entry]    <= decide_i.park.wait_kind;
+        entry_ahead_q[park_entry]   <= decide_i.park.wait_entry;
+        entry_tracker_q[park_entry] <= decide_i.park.wait_tracker;
+        entry_ready_q[park_entry]   <= park_ready;
+        entry_flight_q[park_entry]  <= 1'b0;
+        if (!decide_i.park.readmitted) begin
+          entry_bus_error_q[park_entry] <= park_failed;
+          for (int unsigned other = 0; other < Entries; other++) begin
+            entry_older_q[other][park_entry] <= entry_valid_q[other];
+            entry_older_q[park_entry][other] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decide_i.park.park && !decide_i.park.readmitted) begin
+      entry_req_q[decide_i.park.entry]  <= decide_i.park.req;
+      entry_line_q[decide_i.park.entry] <= decide_i.park.req.addr[L2AddrW-1:LineOffW];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_park_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decide_i.park.park && !decide_i.park.readmitted |-> !entry_valid_q[decide_i.park.entry])
+  else $error("bank %0d: park buffer overflow into entry %0d", Bank, decide_i.park.entry);
+
+  a_repark_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (decide_i.park.park && decide_i.park.readmitted) || decide_i.park.leave |->
+      entry_valid_q[decide_i.park.entry] && entry_flight_q[decide_i.park.entry])
+  else
+    $error(
+        "bank %0d: entry %0d left or parked again while not in flight", Bank, decide_i.park.entry
+    );
+
+  a_readmit_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) readmit_take_i |-> readmit_o.valid)
+  else $error("bank %0d: re-admission of no entry", Bank);
+
+  a_fill_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_take_i |-> fill_offer_o.valid)
+  else $error("bank %0d: fill admitted without an offer", Bank);
+
+  for (genvar tracker = 0; tracker < Trackers; tracker++) begin : g_tracker_check
+    for (genvar other = tracker + 1; other < Trackers; other++) begin : g_pair
+      a_one_tracker_per_line :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        trk_valid_q[tracker] && trk_valid_q[other] |-> trk_line_q[tracker] != trk_line_q[other])
+      else
+        $error(
+            "bank %0d: trackers %0d and %0d on line %0h", Bank, tracker, other, trk_line_q[tracker]
+        );
+    end
+  end
+
+  for (genvar take = 0; take < 2; take++) begin : g_take_check
+    a_take_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decide_i.take[take].valid |-> !trk_valid_q[decide_i.take[take].tracker])
+    else $error("bank %0d: tracker %0d taken while busy", Bank, decide_i.take[take].tracker);
+  end
+
+  a_beat_for_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_beat_i.valid |-> trk_valid_q[fill_beat_i.tracker] &&
+                          (trk_kind_q[fill_beat_i.tracker] == L2_TRK_FILL) &&
+                          !trk_read_q[fill_beat_i.tracker] &&
+                          !trk_beats_q[fill_beat_i.tracker][fill_beat_i.beat])
+  else
+    $error("bank %0d: read beat for tracker %0d that has no read open", Bank, fill_beat_i.tracker);
+
+  a_wb_done_for_tracker :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_done_i.valid |-> trk_valid_q[wb_done_i.tracker] && trk_wb_q[wb_done_i.tracker])
+  else
+    $error("bank %0d: write-back answer for tracker %0d without one open", Bank, wb_done_i.tracker);
+
+  a_wb_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wb_free_q) <= WbBuffers)
+  else $error("bank %0d: write-back buffer count %0d out of range", Bank, wb_free_q);
+
+  a_wb_taken_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (decide_i.take[0].valid && decide_i.take[0].writeback) ||
+    (decide_i.take[1].valid && decide_i.take[1].writeback) |-> wb_free_q != '0)
+  else $error("bank %0d: write-back buffer taken while none is free", Bank);
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port_check
+    a_grant_offered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) inv_grant_i[port] |-> inv_o[port].valid)
+    else $error("bank %0d: invalidation grant to port %0d without an offer", Bank, port);
+
+    if (port < NumCores) begin : g_core
+      a_ack_sent :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        inv_ack_i[port].valid |-> trk_valid_q[inv_ack_i[port].tracker] &&
+                                  (trk_sent_q[inv_ack_i[port].tracker][port] ||
+                                   (inv_grant_i[port] &&
+                                    (offer_tracker[port] == inv_ack_i[port].tracker))))
+      else $error("bank %0d: invalidation of port %0d acknowledged that was not sent", Bank, port);
+    end else begin : g_accelerator
+      a_no_ack :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !inv_ack_i[port].valid)
+      else $error("bank %0d: invalidation acknowledged by accelerator port %0d", Bank, port);
+    end
+  end
+
+  a_fill_request_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_req_o.valid && !fill_req_ready_i |=> fill_req_o.valid &&
+                                             (fill_req_o.tracker == $past(
+      fill_req_o.tracker
+  )))
+  else $error("bank %0d: fill read withdrawn before it was taken", Bank);
+
+  a_gather_after_data_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_beat_i.valid |-> !(decide_i.fill_passed && (decide_i.fill_tracker == fill_beat_i.tracker)))
+  else
+    $error(
+        "bank %0d: gather buffer of tracker %0d written under its fill", Bank, fill_beat_i.tracker
+    );
+`endif
+
+endmodule
