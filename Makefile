@@ -3,6 +3,9 @@
 # Lint, test, elaboration and model checks
 # ============================================================================
 
+# Recipes use bash for its job control (wait -n)
+SHELL := /bin/bash
+
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk

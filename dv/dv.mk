@@ -19,34 +19,55 @@ VERILATOR    ?= verilator
 # fails is reported and expected; one that passes is reported as a notice.
 # A run of a coverage build writes its own data file, named in the run
 # command by $$data. The file is kept only for a passing run of the run list.
+# Up to RUN_JOBS runs of one list go at once, and the results are printed in
+# list order once all have ended.
 # $(1) run command, $(2) log folder, $(3) run list, $(4) known-failing list,
 # $(5) time-out in seconds, $(6) coverage data folder (none for the simulator
 # of record)
+RUN_JOBS ?= 3
+
 define RUN_LIST
 	@mkdir -p $(2) $(or $(6),$(2))
-	@passed=0; failed=0; known=0; mended=0; \
-	run_one() { \
+	@run_one() { \
 	  log=$(2)/$$name.$$seed.log; \
 	  data=$(if $(6),$(6)/$$name.$$seed.dat,/dev/null); \
 	  [ "$$data" = /dev/null ] || rm -f $$data; \
+	  rm -f $$log.result; \
 	  timeout $(5) $(1) < /dev/null > $$log 2>&1; \
 	  status=$$?; \
-	  [ $$status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$$' $$log && \
-	    ! grep -Eq '%Error|^ERROR' $$log; \
+	  if [ $$status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$$' $$log && \
+	     ! grep -Eq '%Error|^ERROR' $$log; then echo pass > $$log.result; \
+	  else echo "fail $$status" > $$log.result; fi; \
+	}; \
+	start_one() { \
+	  run_one & \
+	  while [ $$(jobs -rp | wc -l) -ge $(RUN_JOBS) ]; do wait -n; done; \
+	}; \
+	while read -r name seed args; do \
+	  case "$$name" in ''|'#'*) continue ;; esac; start_one; \
+	done < $(3); \
+	while read -r name seed reason; do \
+	  case "$$name" in ''|'#'*) continue ;; esac; args=; start_one; \
+	done < $(4); \
+	wait; \
+	passed=0; failed=0; known=0; mended=0; \
+	result_of() { \
+	  log=$(2)/$$name.$$seed.log; \
+	  data=$(if $(6),$(6)/$$name.$$seed.dat,/dev/null); \
+	  result=$$(cat $$log.result 2>/dev/null || echo "fail missing"); \
 	}; \
 	drop_data() { [ "$$data" = /dev/null ] || rm -f $$data; }; \
 	while read -r name seed args; do \
-	  case "$$name" in ''|'#'*) continue ;; esac; \
-	  if run_one; then \
+	  case "$$name" in ''|'#'*) continue ;; esac; result_of; \
+	  if [ "$$result" = pass ]; then \
 	    passed=$$((passed + 1)); echo "pass $$name $$seed"; \
 	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$name $$seed (exit $$status, $$log)"; drop_data; \
+	    failed=$$((failed + 1)); echo "FAIL $$name $$seed (exit $${result#fail }, $$log)"; drop_data; \
 	  fi; \
 	done < $(3); \
 	while read -r name seed reason; do \
-	  case "$$name" in ''|'#'*) continue ;; esac; \
-	  args=; \
-	  if run_one; then \
+	  case "$$name" in ''|'#'*) continue ;; esac; result_of; \
+	  if [ "$$result" = pass ]; then \
 	    mended=$$((mended + 1)); echo "notice: known failure $$name $$seed now passes"; \
 	  else \
 	    known=$$((known + 1)); echo "known $$name $$seed: $$reason ($$log)"; \
