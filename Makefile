@@ -33,11 +33,31 @@ VL_OPT       := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 all: lint test elab
 
-# What CI runs: every step, then one closing line over the steps
+# What CI runs: three chains of steps at once, sharing make's job slots,
+# then each step's output in order and one closing line over the steps.
+# Coverage reads the Verilator data that the test step leaves, so it follows
+# it; the formal and mutant steps stand alone.
+CI_STEPS := lint elab test coverage formal mutants
+
 ci:
-	@passed=0; failed=0; \
-	for step in lint elab test coverage formal mutants; do \
-	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
+	@mkdir -p $(BUILD)/ci
+	@run_step() { \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$1 > $(BUILD)/ci/$$1.log 2>&1; then result=pass; \
+	  else result=fail; fi; \
+	  echo "$$result $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$$1.result; \
+	}; \
+	rm -f $(BUILD)/ci/*.result; \
+	( run_step lint; run_step elab; run_step test; run_step coverage ) & \
+	run_step formal & \
+	run_step mutants & \
+	wait; \
+	passed=0; failed=0; \
+	for step in $(CI_STEPS); do \
+	  echo "== $$step"; cat $(BUILD)/ci/$$step.log; \
+	  read -r result seconds < $(BUILD)/ci/$$step.result || result=fail; \
+	  echo "== $$step: $$result in $$seconds s"; \
+	  if [ "$$result" = pass ]; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "step $$step failed"; fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
