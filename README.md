@@ -66,7 +66,7 @@ This is release 1.0 of the block.
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make test` | unit, model and top-level tests (cluster, fabric, layout size, job dispatcher) in the simulator of record and in Verilator |
 | `make coverage` | line, branch and functional coverage of the Verilator runs of `make test` |
-| `make formal` | SymbiYosys proofs of the lock invariants |
+| `make formal` | SymbiYosys proofs of the lock invariants and of the job dispatcher's properties |
 | `make mutants` | the planted test bugs of dv/mutants/mutants.tsv against their tests |
 | `make synth` | full-size synthesis and slow-corner timing of both builds (outside CI) |
 | `make pnr` | layout at the layout size, equivalence and gate-level runs (outside CI) |
@@ -162,7 +162,7 @@ doc/dispatch_units.rst.
 | Time-step fault, event FIFO, lost-event count, per-accelerator counters, interrupt | built, tested at the top |
 | APB registers, symbol table, C register header (`include/sau_dispatch_regs.h`) | built, tested at the top |
 | Synthesis at 450 MHz and full-size layout | built, timed and laid out |
-| Formal proofs at the formal size, each property also as concurrent SVA in the top-level runs | built, run by `make formal` (four of six bounded, known issues) |
+| Formal proofs at the formal size, each property also as concurrent SVA in the top-level runs | built, run by `make formal`, all six proved unbounded |
 | Coverage points of the test plan | built, all hit but one excluded with its reason |
 
 This is release 1.0 of the job dispatcher.
@@ -185,7 +185,7 @@ monitor 7,096, registers 3,581, top-level glue 693.
 | Response latency from the channel transfer | 5 cycles, fixed | 5 cycles (minimum and maximum) | `make test` (`dsp_throughput`) |
 | End message after its done, idle channel | pending within 2 cycles | pending at done + 2, on the channel at done + 3 | `make test` (`dsp_smoke`) |
 | Nothing offered to an accelerator in reset or in a fault cycle, one launch unit with its queue | proved | proved unbounded (k-induction, depth 2) | `make formal` |
-| Every accepted job ends exactly once, a cancel never ends a departing job, offers due and in key-then-acceptance order, a due head with a ready accelerator starts within 2 cycles | proved, a bounded proof stating its depth | bounded, 8 steps, one launch unit with its queue | `make formal` |
+| Every accepted job ends exactly once, a cancel never ends a departing job, offers due and in key-then-acceptance order, a due head with a ready accelerator starts within 2 cycles | proved, a bounded proof stating its depth | proved unbounded (k-induction, one step, with the queue, offer, running-set and slot-pool invariants proved alongside), one launch unit with its queue at the formal size | `make formal` |
 | Line and branch coverage of rtl/sau_dispatch*.sv | 90 % | 100 % (992 of 992 lines, 413 of 413 branches) | `make coverage` |
 | The dispatcher's cover points | all hit or excluded with a reason | 72 of 72 bins hit, 1 excluded | `make coverage` |
 | Planted test bugs caught, the dispatcher's own table | 30, at most 2 waived | 28 caught, 2 proved equivalent (D08, D29) | `make mutants` |
@@ -202,7 +202,7 @@ monitor 7,096, registers 3,581, top-level glue 693.
 
 | Item | Reason |
 | --- | --- |
-| Four of the dispatcher's six proved properties are bounded at 8 steps, which covers only 4 cycles with jobs queued, and every proof takes one launch unit with its queue, with the ingress, response unit, monitor and registers replaced by free inputs | the whole top does not fit a proof; k-induction of the launch unit with invariants tying the queue, offer and running jobs to the checker's record did not finish one step in 15 minutes, and each further bounded step cost several times the one before; the properties run as concurrent SVA in every top-level run |
+| Every dispatcher proof takes one launch unit with its queue at the formal size (4 jobs, 2 sources), with the ingress, response unit, monitor and registers replaced by free inputs, and checks accelerator 0 of it | the whole top was not taken into a proof; the properties run as concurrent SVA in every top-level test at full size |
 | Worst hold slack of the full-size layout at BC is −1.25 ps, at the write-address pin of one register-file macro | the macro library has one corner, so its 50 ps hold time stands at BC too, and detailed routing took 11 ps from the 10 ps margin that repair left on the path from the lane's write-back row register. A second run with a 20 ps hold margin doubled the overflow of global routing with its extra hold buffers and was stopped there after 77 minutes (peak 7.0 GiB), so the 10 ps run stands as the best figure |
 | The full-size figures were measured before force-advance drops in the drain went through a register | the run with that change was the one stopped in global routing; the layout size and the tests were run on it |
 | The full-size layout has 644 pins over the platform's slew limit | routing detoured long nets; no target covers slew |
