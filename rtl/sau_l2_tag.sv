@@ -61,7 +61,7 @@ module sau_l2_tag
   localparam int unsigned FileW    = FileWays * SharerW;
   localparam int unsigned FreeW    = $clog2(Entries + 1);
 
-  if ((Ways < 2) || (Ways > MaxWays) || ((Ways & (Ways - 1)) != 0)) begin : g_bad_ways
+  if ((Ways < 2) || (Ways > MaxWays) || ((Ways & (Ways - 1)) != 0) || (TreeBits > LruW)) begin : g_bad_ways
     $error("sau_l2_tag: ways must be a power of two from 2 to 8");
   end
 
