@@ -65,7 +65,7 @@ ci:
 # ============================================================================
 # Lint
 # ============================================================================
-BUILDS       := cluster fabric dispatch
+BUILDS       := cluster fabric dispatch l2
 
 lint: $(addprefix lint-,$(BUILDS))
 
