@@ -194,6 +194,8 @@ module sau_l2_tag
     sharer_row_t          sharers;
     logic [EntryW-1:0]    park_entry;
     logic [LineAddrW-1:0] line;
+    logic                 wrote;
+    logic [L2WayW-1:0]    wrote_way;
   } decided_t;
 
   logic                                          decided_valid_q;
@@ -619,8 +621,15 @@ module sau_l2_tag
   logic               victim_work;
   logic               victim_tracker_ok;
 
+  // The way that the decision before wrote is kept too. A younger request
+  // of that line two cycles behind the writer was not held in arbitration,
+  // and if this miss evicted the line, that request would miss and read a
+  // dirty victim of the same macro pair in the cycle of the write.
   always_comb begin
-    candidates   = ~excluded;
+    candidates = ~excluded;
+    if (s3_same_set_q && decided_valid_q && decided_q.wrote) begin
+      candidates &= ~way_bit(decided_q.wrote_way);
+    end
     victim_found = |candidates;
     if (|(candidates & ~valid_ways)) begin
       victim_way = lowest_way(candidates & ~valid_ways);
@@ -949,6 +958,8 @@ module sau_l2_tag
     decided_q.sharers    <= new_sharers;
     decided_q.park_entry <= free_entry;
     decided_q.line       <= s3_q.line;
+    decided_q.wrote      <= dreq.fill || (dreq.perform && dreq.store);
+    decided_q.wrote_way  <= dreq.way;
   end
 
   // ==========================================================================

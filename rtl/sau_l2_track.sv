@@ -364,6 +364,7 @@ module sau_l2_track
   logic [Entries-1:0]              line_failed;
   logic                            park_ready;
   logic                            park_failed;
+  logic                            trk_taken_now;
   logic [ EntryW-1:0]              park_entry;
 
   // A chained entry is ready once the entry ahead of it has left, which a
@@ -403,12 +404,21 @@ module sau_l2_track
   // Readiness of the entry the decision parks, which must see the events
   // of its own cycle
   always_comb begin
-    park_entry = decide_i.park.entry;
+    park_entry    = decide_i.park.entry;
+    trk_taken_now = 1'b0;
+    for (int unsigned take = 0; take < 2; take++) begin
+      if (decide_i.take[take].valid &&
+          (decide_i.take[take].tracker == decide_i.park.wait_tracker)) begin
+        trk_taken_now = 1'b1;
+      end
+    end
     case (decide_i.park.wait_kind)
+      // A tracker taken by this decision still holds its last user's state
       L2_WAIT_TRACKER: begin
-        park_ready = work_done[decide_i.park.wait_tracker] ||
-                     ((trk_kind_q[decide_i.park.wait_tracker] == L2_TRK_FILL) &&
-                      trk_admitted_q[decide_i.park.wait_tracker]);
+        park_ready = !trk_taken_now &&
+                     (work_done[decide_i.park.wait_tracker] ||
+                      ((trk_kind_q[decide_i.park.wait_tracker] == L2_TRK_FILL) &&
+                       trk_admitted_q[decide_i.park.wait_tracker]));
       end
       L2_WAIT_FREE: park_ready = any_end;
       default:      park_ready = 1'b0;
