@@ -337,4 +337,22 @@ module sau_l2
     .events_i         (events)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // verilog_format: off
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !req_rst_ni[p] |-> !req_ready_o[p])
+    else $error("port %0d ready while in reset", p);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !req_rst_ni[p] |-> !rsp_valid_o[p])
+    else $error("port %0d response valid while in reset", p);
+  end
+
+  assert property (@(posedge clk_i) !rst_ni |-> req_ready_o == '0)
+  else $error("request accepted during the block reset");
+  // verilog_format: on
+`endif
+
 endmodule
