@@ -208,7 +208,6 @@ module sau_l2_axi
   logic                 r_error;
   logic                 r_failed;
   logic                 r_decode;
-  logic [LineAddrW-1:0] r_line;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_read_bank
     for (genvar t = 0; t < Trackers; t++) begin : g_read_id
@@ -252,12 +251,10 @@ module sau_l2_axi
     r_beat   = '0;
     r_failed = r_error;
     r_decode = m_axi_rresp_i == RespDecErr;
-    r_line   = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned t = 0; t < Trackers; t++) begin
         if (m_axi_rid_i == axi_id(BankW'(b), TrackerW'(t))) begin
           r_beat = beat_count_q[b][t];
-          r_line = read_line_q[b][t];
           if (error_seen_q[b][t]) begin
             r_failed = 1'b1;
             r_decode = error_dec_q[b][t];
@@ -286,6 +283,33 @@ module sau_l2_axi
         r_beat_q.beat    <= r_beat;
         r_beat_q.error   <= r_error;
         r_beat_q.data    <= m_axi_rdata_i;
+      end
+    end
+  end
+
+  // A failed fill is reported from the cycle after its last beat, which
+  // keeps the line lookup by ID off the path from the R inputs.
+  logic                 fail_q;
+  logic                 fail_decode_q;
+  logic [LineAddrW-1:0] fail_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q        <= 1'b0;
+      fail_decode_q <= 1'b0;
+    end else begin
+      fail_q        <= r_take && m_axi_rlast_i && r_failed;
+      fail_decode_q <= r_decode;
+    end
+  end
+
+  always_comb begin
+    fail_line = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned t = 0; t < Trackers; t++) begin
+        if (32'(r_bank_q) == b && 32'(r_beat_q.tracker) == t) begin
+          fail_line = read_line_q[b][t];
+        end
       end
     end
   end
@@ -557,10 +581,10 @@ module sau_l2_axi
     if (!rst_ni) begin
       bus_err_o <= '0;
     end else begin
-      bus_err_o[ErrFill].valid     <= r_take && m_axi_rlast_i && r_failed;
+      bus_err_o[ErrFill].valid     <= fail_q;
       bus_err_o[ErrFill].writeback <= 1'b0;
-      bus_err_o[ErrFill].decode    <= r_decode;
-      bus_err_o[ErrFill].line      <= r_line;
+      bus_err_o[ErrFill].decode    <= fail_decode_q;
+      bus_err_o[ErrFill].line      <= fail_line;
 
       bus_err_o[ErrWb].valid       <= b_take && m_axi_bresp_i[1];
       bus_err_o[ErrWb].writeback   <= 1'b1;
