@@ -94,9 +94,12 @@ class l2_test_trackers_busy extends l2_test;
     // and an evict tracker, and two misses on empty sets wait for a tracker
     env.ports[7].hold_ready = 1;
     env.axi.hold_reads      = 1;
-    for (int s = 0; s < 6; s++)
+    for (int s = 0; s < 4; s++)
       misses.push_back(send(s + 8, L2_WRITE, line_address(line_at(2, s, 30)), 0, '1, random_data()));
-    env.wait_cycles(60);
+    env.wait_cycles(10);
+    for (int s = 4; s < 6; s++)
+      misses.push_back(send(s + 8, L2_WRITE, line_address(line_at(2, s, 30)), 0, '1, random_data()));
+    env.wait_cycles(50);
     check(env.axi.reads.size() == 4, $sformatf("%0d fills open in bank 2, expected 4", env.axi.reads.size()));
 
     // A hit still passes while every tracker waits
