@@ -20,6 +20,8 @@ package l2_bank_env_pkg;
     int                cycle;
     int                random_cycles;
     int                cycle_limit;
+    int                trace_from;
+    int                trace_to;
 
     // Bank events summed over a test
     int                event_misses;
@@ -43,6 +45,54 @@ package l2_bank_env_pkg;
       walker             = new(shape, model);
       cycle              = 0;
       cycle_limit        = 400000;
+      if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = -1;
+      if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -1;
+    endfunction
+
+    // One line a cycle of what crossed the bank's ports
+    function void trace();
+      string text;
+      text = $sformatf("%scycle %0d (time %0t):", prefix, cycle, $time);
+      if (ingress.offer != null) begin
+        text = {text, $sformatf(" offer p%0d %s line %h pair %0d%s", ingress.offer.req.port,
+                                ingress.offer.req.op.name(), ingress.offer.line,
+                                shape.pair_of(ingress.offer.line), vif.new_accept ? " taken" : "")};
+      end else if (!vif.new_accept) begin
+        text = {text, " closed"};
+      end
+      if (vif.hazard.valid) begin
+        text = {text, $sformatf(" hazard %h pair %0d", vif.hazard.line, vif.hazard.pair)};
+      end
+      if (vif.fill_req.valid) begin
+        text = {text, $sformatf(" fill t%0d %h%s", vif.fill_req.tracker, vif.fill_req.line,
+                                vif.fill_req_ready ? " taken" : "")};
+      end
+      if (vif.fill_beat.valid) begin
+        text = {text, $sformatf(" beat t%0d.%0d%s", vif.fill_beat.tracker, vif.fill_beat.beat,
+                                vif.fill_beat.error ? " error" : "")};
+      end
+      if (vif.wb.valid) text = {text, $sformatf(" wb t%0d %h", vif.wb.tracker, vif.wb.line)};
+      if (vif.wb_done.valid) text = {text, $sformatf(" b t%0d", vif.wb_done.tracker)};
+      if (vif.walk.valid) begin
+        text = {text, $sformatf(" walk %0d/%0d%s", vif.walk.set, vif.walk.way,
+                                vif.walk_ready ? " taken" : "")};
+      end
+      if (vif.walk_result.valid) begin
+        text = {text, $sformatf(" result%s%s", vif.walk_result.retry ? " retry" : "",
+                                vif.walk_result.writeback ? " writeback" : "")};
+      end
+      if (vif.bout.valid) begin
+        text = {text, $sformatf(" answer p%0d tag %0d status %0d", vif.bout.port, vif.bout.tag,
+                                vif.bout.status)};
+      end
+      for (int p = 0; p < shape.num_ports; p++) begin
+        if (vif.inv[p].valid) begin
+          text = {text, $sformatf(" inv p%0d %h%s", p, vif.inv[p].line,
+                                  vif.inv_grant[p] ? " granted" : "")};
+        end
+        if (vif.inv_ack[p].valid) text = {text, $sformatf(" ack p%0d", p)};
+      end
+      $display("%s", text);
     endfunction
 
     // ========================================================================
@@ -66,6 +116,7 @@ package l2_bank_env_pkg;
       #1;
       responder.drive_grants(vif, cycle);
       @(negedge vif.clk);
+      if (cycle >= trace_from && cycle <= trace_to) trace();
       sample();
       cycle++;
     endtask
@@ -635,7 +686,8 @@ package l2_bank_env_pkg;
 
       send(item, accelerator(0), L2_READ, shape.line_of(set, 80 + shape.ways - 1), 0);
       wait_accepted(item);
-      wait_cycles(8);
+      for (int waited = 0; waited < 80 && memory.fills.size() < shape.ways; waited++) step();
+      wait_cycles(4);
       model.check(memory.fills.size() == shape.ways, cycle,
                   $sformatf("%0d fills held for %0d ways", memory.fills.size(), shape.ways));
 
@@ -690,7 +742,8 @@ package l2_bank_env_pkg;
       for (int t = 0; t < others; t++) begin
         send(item, core(t), L2_READ, shape.line_of(1 + t % (shape.sets - 1), 130 + t), 0);
       end
-      wait_cycles(16);
+      for (int waited = 0; waited < 80 && memory.fills.size() < victims + others; waited++) step();
+      wait_cycles(4);
       model.check(memory.fills.size() == victims + others &&
                   memory.writebacks.size() == victims, cycle,
                   $sformatf("%0d fills and %0d write-backs with every tracker busy",
@@ -892,6 +945,8 @@ package l2_bank_env_pkg;
       add_lines(pool, 0, 0, 2);
       memory.fill_error_percent = 3;
       memory.wb_error_percent   = 3;
+      memory.error_next_fill    = 1;
+      memory.error_next_wb      = 1;
       responder.ack_max         = 20;
       random_traffic(random_cycles, pool, 20);
       wait_quiet("random evict");

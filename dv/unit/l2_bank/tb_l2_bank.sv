@@ -38,8 +38,8 @@ module tb_l2_bank;
     int      passed;
     int      failed;
 
-    full_env   = new(full_bus, L2FullCfg, "full", 3000);
-    formal_env = new(small_bus, L2FormalCfg, "formal", 3000);
+    full_env   = new(full_bus, L2FullCfg, "full", 12000);
+    formal_env = new(small_bus, L2FormalCfg, "formal", 8000);
     formal_env.hold_reset();
     full_env.run_all();
     full_env.hold_reset();
