@@ -202,6 +202,8 @@ module sau_l2_tag
   sau_l2_trk_take_t [         1:0]               decided_take_q;
   logic                                          decided_parked_q;
   decided_t                                      decided_q;
+  sau_l2_events_t                                events_q;
+  logic             [ SharerW-1:0]               invalidated_q;
 
   // ==========================================================================
   // State arrays
@@ -665,6 +667,7 @@ module sau_l2_tag
   sau_l2_dreq_t                       dreq;
   sau_l2_walk_result_t                walk_result;
   sau_l2_events_t                     events;
+  logic                [ SharerW-1:0] invalidated;
   logic                               outcome_hit;
   logic                               outcome_perform;
 
@@ -689,6 +692,7 @@ module sau_l2_tag
     decide                 = '0;
     walk_result            = '0;
     events                 = '0;
+    invalidated            = '0;
 
     outcome_hit            = 1'b0;
     outcome_perform        = 1'b0;
@@ -783,7 +787,7 @@ module sau_l2_tag
           new_sharers[walk_way]    = '0;
           walk_result.writeback    = dirty_ways[walk_way];
           events.writeback         = dirty_ways[walk_way];
-          events.invalidations     = PortW'($countones(sharers[walk_way]));
+          invalidated              = sharers[walk_way];
           dreq.victim              = dirty_ways[walk_way];
           dreq.tracker             = first_free;
           dreq.victim_line         = s3_q.line;
@@ -839,7 +843,7 @@ module sau_l2_tag
         decide.take[0].set       = s3_q.set;
         decide.take[0].way       = hit_way;
         new_sharers[hit_way]     = kept_sharers;
-        events.invalidations     = PortW'($countones(to_invalidate));
+        invalidated              = to_invalidate;
         decide.park.park         = 1'b1;
         decide.park.wait_kind    = L2_WAIT_TRACKER;
         decide.park.wait_tracker = first_free;
@@ -879,7 +883,7 @@ module sau_l2_tag
       decide.park.wait_tracker = first_free;
       events.miss              = 1'b1;
       events.writeback         = victim_dirty;
-      events.invalidations     = PortW'($countones(victim_sharers));
+      invalidated              = victim_sharers;
       dreq.victim              = victim_dirty;
       dreq.tracker             = second_free;
       dreq.victim_line         = make_line(tags[victim_way], s3_q.set);
@@ -967,12 +971,20 @@ module sau_l2_tag
   // ==========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dreq_o   <= '0;
-      events_o <= '0;
+      dreq_o        <= '0;
+      events_q      <= '0;
+      invalidated_q <= '0;
     end else begin
-      dreq_o   <= dreq;
-      events_o <= s3_valid_q ? events : '0;
+      dreq_o        <= dreq;
+      events_q      <= s3_valid_q ? events : '0;
+      invalidated_q <= s3_valid_q ? invalidated : '0;
     end
+  end
+
+  // The count is taken after the register, off the decision's path
+  always_comb begin
+    events_o               = events_q;
+    events_o.invalidations = PortW'($countones(invalidated_q));
   end
 
   // ==========================================================================

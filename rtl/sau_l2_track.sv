@@ -80,6 +80,8 @@ module sau_l2_track
   logic             [Trackers-1:0][ Trackers-1:0]             trk_older_q;
   logic             [Trackers-1:0][    Beats-1:0][ChunkW-1:0] gather_q;
   logic             [WbCountW-1:0]                            wb_free_q;
+  logic             [         1:0]                            aged_valid_q;
+  logic             [         1:0][ TrackerW-1:0]             aged_tracker_q;
 
   // ==========================================================================
   // Park buffer state
@@ -307,7 +309,7 @@ module sau_l2_track
         end
       end
 
-      // Trackers taken by the decision, the first older than the second
+      // Trackers taken by the decision
       for (int unsigned take = 0; take < 2; take++) begin
         if (decide_i.take[take].valid) begin
           trk_valid_q[decide_i.take[take].tracker]    <= 1'b1;
@@ -321,15 +323,19 @@ module sau_l2_track
           trk_pending_q[decide_i.take[take].tracker]  <= decide_i.take[take].sharers;
           trk_sent_q[decide_i.take[take].tracker]     <= '0;
           trk_wb_q[decide_i.take[take].tracker]       <= decide_i.take[take].writeback;
-          for (int unsigned other = 0; other < Trackers; other++) begin
-            trk_older_q[other][decide_i.take[take].tracker] <=
-                trk_valid_q[other] && !trk_end[other];
-            trk_older_q[decide_i.take[take].tracker][other] <= 1'b0;
-          end
         end
       end
-      if (decide_i.take[0].valid && decide_i.take[1].valid) begin
-        trk_older_q[decide_i.take[0].tracker][decide_i.take[1].tracker] <= 1'b1;
+
+      // Ages of the trackers taken in the cycle before. A fill cannot be
+      // gathered that soon, so the late update is never seen, and it keeps
+      // the age matrix off the decision's path.
+      for (int unsigned take = 0; take < 2; take++) begin
+        if (aged_valid_q[take]) begin
+          for (int unsigned other = 0; other < Trackers; other++) begin
+            trk_older_q[other][aged_tracker_q[take]] <= trk_valid_q[other] && !trk_end[other];
+            trk_older_q[aged_tracker_q[take]][other] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -340,6 +346,18 @@ module sau_l2_track
         trk_line_q[decide_i.take[take].tracker] <= decide_i.take[take].line;
         trk_set_q[decide_i.take[take].tracker]  <= decide_i.take[take].set;
         trk_way_q[decide_i.take[take].tracker]  <= decide_i.take[take].way;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aged_valid_q   <= '0;
+      aged_tracker_q <= '0;
+    end else begin
+      for (int unsigned take = 0; take < 2; take++) begin
+        aged_valid_q[take]   <= decide_i.take[take].valid;
+        aged_tracker_q[take] <= decide_i.take[take].tracker;
       end
     end
   end
@@ -359,7 +377,6 @@ module sau_l2_track
   // Park entries
   // ==========================================================================
   logic [Entries-1:0][Entries-1:0] entry_older_than;
-  logic [Entries-1:0]              chain_ready;
   logic [Entries-1:0]              eligible;
   logic [Entries-1:0]              line_failed;
   logic                            park_ready;
@@ -367,15 +384,9 @@ module sau_l2_track
   logic                            trk_taken_now;
   logic [ EntryW-1:0]              park_entry;
 
-  // A chained entry is ready once the entry ahead of it has left, which a
-  // younger entry in its place also shows
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      chain_ready[entry] = !entry_valid_q[entry_ahead_q[entry]] ||
-                           !entry_older_q[entry_ahead_q[entry]][entry];
-      eligible[entry]    = entry_valid_q[entry] && !entry_flight_q[entry] &&
-                           ((entry_wait_q[entry] == L2_WAIT_ENTRY) ? chain_ready[entry] :
-                                                                      entry_ready_q[entry]);
+      eligible[entry]    = entry_valid_q[entry] && !entry_flight_q[entry] && entry_ready_q[entry];
       line_failed[entry] = 1'b0;
       for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
         if (fill_failed[tracker] && (trk_line_q[tracker] == entry_line_q[entry])) begin
@@ -448,6 +459,12 @@ module sau_l2_track
           entry_ready_q[entry] <= 1'b1;
         end
         if (entry_wait_q[entry] == L2_WAIT_FREE && any_end) begin
+          entry_ready_q[entry] <= 1'b1;
+        end
+
+        // A chained entry is ready once the entry ahead of it has left
+        if ((entry_wait_q[entry] == L2_WAIT_ENTRY) && decide_i.park.leave &&
+            (decide_i.park.entry == entry_ahead_q[entry])) begin
           entry_ready_q[entry] <= 1'b1;
         end
         if (line_failed[entry]) begin
