@@ -15,6 +15,11 @@ export DESIGN_NAME       = sau_cluster
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.56
 
+# Pins are kept off the right edge, where the macro array stands. Every input
+# needs some 300 ps of hold buffers against the clock tree's latency, and
+# with the pins beside the macros those chains crowded the macro channels.
+export PLACE_PINS_ARGS   = -exclude right:*
+
 # ============================================================================
 # Timing repair
 # ============================================================================
