@@ -221,9 +221,10 @@ module sau_l2_resp
     // ------------------------------------------------------------------------
     // The slot keeps the number of queued beats that entered before it, and
     // shows its invalidation once they have left. A port in reset takes
-    // every offer and returns it as gone in the same cycle. An offer from the
-    // bank whose invalidation the reset drops from the slot waits a cycle,
-    // because that bank's acknowledgment names one tracker.
+    // every offer, and each one taken or dropped from the slot is returned
+    // as gone in the next cycle. An offer from the bank whose invalidation
+    // the reset drops from the slot waits a cycle, because that bank's
+    // acknowledgment names one tracker.
     logic        [NumBanks-1:0] offer;
     logic        [NumBanks-1:0] pick;
     logic        [NumBanks-1:0] mask_q;
@@ -257,20 +258,35 @@ module sau_l2_resp
     assign inv_show  = inv_valid_q && (ahead_q == '0);
     assign inv_taken = inv_show && rsp_valid_o[p] && rsp_ready_i[p];
 
+    sau_l2_inv_ack_t [NumBanks-1:0] drop_q;
+    sau_l2_inv_ack_t [NumBanks-1:0] drop_d;
+
     always_comb begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
         logic own;
 
         own = inv_valid_q && (inv_bank_q == BankW'(b));
         if (in_reset_i[p]) begin
-          inv_grant_o[b][p]       = offer[b] && !own;
-          inv_ack_o[b][p].valid   = offer[b] || own;
-          inv_ack_o[b][p].tracker = own ? inv_tracker_q : inv_i[b][p].tracker;
+          inv_grant_o[b][p] = offer[b] && !own;
+          drop_d[b].valid   = offer[b] || own;
+          drop_d[b].tracker = own ? inv_tracker_q : inv_i[b][p].tracker;
         end else begin
-          inv_grant_o[b][p]       = take && pick[b];
-          inv_ack_o[b][p].valid   = own && inv_taken;
-          inv_ack_o[b][p].tracker = inv_tracker_q;
+          inv_grant_o[b][p] = take && pick[b];
+          drop_d[b]         = '0;
         end
+
+        // A drop follows a reset cycle, which leaves the slot empty, so it
+        // never meets an accepted invalidation.
+        inv_ack_o[b][p].valid   = drop_q[b].valid || (own && inv_taken);
+        inv_ack_o[b][p].tracker = drop_q[b].valid ? drop_q[b].tracker : inv_tracker_q;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drop_q <= '0;
+      end else begin
+        drop_q <= drop_d;
       end
     end
 
@@ -368,6 +384,9 @@ module sau_l2_resp
 
     assert property (g_port[p].inv_valid_q |-> g_port[p].ahead_q <= g_port[p].count_q)
     else $error("port %0d invalidation waits on beats that are not queued", p);
+
+    assert property ((g_port[p].drop_q != '0) |-> !g_port[p].inv_valid_q)
+    else $error("port %0d drop acknowledgment meets a held invalidation", p);
 
     assert property (unoffered == '0)
     else $error("port %0d invalidation granted without an offer", p);
