@@ -16,7 +16,7 @@ VERILATOR    ?= verilator
 SLANG        ?= slang
 SIM_FILES    := rtl/asap7/fakeregfile_128x64.sv rtl/asap7/fakeregfile_64x64.sv rtl/asap7/fakeram7_256x256.sv \
                 rtl/asap7/fakeram7_64x256.sv
-UNITS        := mem_lane lock_bank drain ingress doorbell fairness resp fabric_if dispatch_queue
+UNITS        := mem_lane lock_bank drain ingress doorbell fairness resp fabric_if dispatch_queue ram l2_bank
 
 # Every Verilator test build is a coverage build and starts from random
 # register contents, as the simulator of record starts from X
