@@ -308,3 +308,64 @@ Walker write-back results                              counted also for steps wh
 Fill beats                                             one per cycle, a tracker's beats in order, the first 3 or more cycles after the read is taken
 Write-back answer                                      6 or more cycles after the push on ``wb_o``
 =====================================================  ====================================================================
+
+7 Ingress, response and drain decisions
+=======================================
+
+7.1 Ingress
+-----------
+
+Each port queue is a head register with ``port_queue_depth − 1`` entries
+behind it. The head's bank, line size, pair bit and error flag are decoded
+as the request enters, so each bank's round robin starts from flops. A
+bank's round-robin pointer moves past a port only when that port's
+candidate is admitted. The in-flight count of a reset epoch runs from a
+request's admission to its ``done_i``.
+
+The ingress makes the choices below where the specification leaves the
+outcome open.
+
+====================================================  ==============================================================
+Case                                                  Outcome
+====================================================  ==============================================================
+First cycle after ``rst_ni`` rises                    ``req_ready_o`` low, and free to rise from the next cycle
+``keep`` on an opcode other than ``WRITE``            cleared before the bank sees it
+``keep`` on a ``WRITE`` from an accelerator           cleared before the bank sees it
+``WRITE`` or atomic answered with an error            counted by ``store_hs_o``, so its ``done_o.store`` must be set
+====================================================  ==============================================================
+
+7.2 Responses
+-------------
+
+A response on ``bout_i`` carries its first beat in data bits 127 to 0, and
+a line response carries chunk ``j`` in bits ``128j + 127`` to ``128j``.
+Write positions in the output queue are found from the registered write
+pointer and the beat counts of the lower banks, so the data of every bank
+pass a single select.
+
+The response unit makes the choices below where the specification leaves
+the outcome open.
+
+====================================================  ==============================================================
+Case                                                  Outcome
+====================================================  ==============================================================
+Response for a port in reset                          dropped at entry whatever its epoch, reservation returned
+Invalidation accepted by the core in cycle ``c``      ``inv_ack_o`` high in ``c``, slot takes a new offer from ``c + 1``
+Offer to a port in reset                              granted at once, acknowledged in the next cycle
+Slot held when a port reset begins in cycle ``r``     dropped, acknowledged in ``r + 1``
+Offer in ``r`` from the bank of the dropped one       waits one cycle, because the bank's acknowledgment names one tracker
+``room_o``                                            free unreserved beats at the end of the previous cycle
+====================================================  ==============================================================
+
+7.3 Drain
+---------
+
+The drain unit makes the choices below where the specification leaves the
+outcome open.
+
+====================================================  ==============================================================
+Case                                                  Outcome
+====================================================  ==============================================================
+``drain_req_i`` already high when ``rst_ni`` rises    a rise in the first cycle, acknowledged in the second
+Request falls in its acknowledgment cycle             no acknowledgment, and the drain is abandoned
+====================================================  ==============================================================
