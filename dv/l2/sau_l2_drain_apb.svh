@@ -154,16 +154,19 @@ class l2_drain;
       bound_done         = 0;
       this_after_abandon = after_abandon;
       awaited.delete();
+      // A store lost to a port reset may still be in flight inside the
+      // block, so it takes the bound away
       foreach (port.stores[i]) begin
-        if (!port.stores[i].answered && !port.stores[i].discarded) awaited.push_back(port.stores[i]);
+        if (!port.stores[i].answered) awaited.push_back(port.stores[i]);
       end
     end
   endfunction
 
-  // Stores answered long ago no longer matter
-  function void prune();
-    while (port.stores.size() > 0 && (port.stores[0].answered || port.stores[0].discarded) &&
-           (!waiting || port.stores[0].hs < rise) && promised.size() == 0)
+  // Stores answered long ago no longer matter. A discarded store is kept
+  // for a while, since its request may still be parked inside the block.
+  function void prune(longint cycle);
+    while (port.stores.size() > 0 && (port.stores[0].answered ||
+           (port.stores[0].discarded && cycle - port.stores[0].discard_cycle > 5000)))
       void'(port.stores.pop_front());
   endfunction
 

@@ -301,7 +301,7 @@ class l2_env;
       foreach (ports[p].outstanding[t]) begin
         if (ports[p].outstanding[t].hs < oldest) oldest = ports[p].outstanding[t].hs;
       end
-      drains[p].prune();
+      drains[p].prune(cycle);
     end
     model.prune(oldest);
   endfunction
@@ -346,6 +346,8 @@ class l2_env;
                  p, s.rsp_ready[p] === 1'b1 ? "rsp" : "rsp held", s.rsp[p].kind, s.rsp[p].tag,
                  s.rsp[p].status, s.rsp[p].last, s.rsp[p].line, s.rsp[p].data);
       if (s.drain_ack[p] === 1'b1) $display("%0d: port %0d drain ack", cycle, p);
+      if (s.drain_req[p] === 1'b1 && drains[p].rise == cycle) $display("%0d: port %0d drain rise", cycle, p);
+      if (s.req_rst_n[p] !== 1'b1) $display("%0d: port %0d in reset", cycle, p);
     end
     if (a.arvalid === 1'b1 && a.arready)
       $display("%0d: AR id 0x%02h 0x%08h", cycle, a.arid, a.araddr);

@@ -82,6 +82,7 @@ class l2_item;
   longint          first_visible = -1;
   longint          first_accept  = -1;
   longint          done_cycle    = -1;
+  longint          discard_cycle = -1;
   longint          beat_index;
   int unsigned     beats_seen;
   line_data_t      rdata;

@@ -327,7 +327,8 @@ class l2_port;
   function void port_reset(longint cycle);
     foreach (outstanding[t]) begin
       l2_item item = outstanding[t];
-      item.discarded = 1;
+      item.discarded     = 1;
+      item.discard_cycle = cycle;
       if (item.write != null) sh.model.discard(item.write);
     end
     outstanding.delete();
