@@ -221,20 +221,19 @@ package l2_bank_agents_pkg;
       end
     endfunction
 
+    // A port in reset may drop an invalidation in the cycle of its grant
     function void drive_grants(virtual l2_bank_if vif, int cycle);
       for (int p = 0; p < MaxPorts; p++) begin
         vif.inv_grant[p] = (p < shape.num_ports) && vif.inv[p].valid && !busy[p] &&
                            cycle >= other_until[p];
+        if (vif.inv_grant[p] && in_reset[p] && chance(50)) begin
+          vif.inv_ack[p].valid   = 1'b1;
+          vif.inv_ack[p].tracker = vif.inv[p].tracker;
+        end
       end
     endfunction
 
     function void sample(virtual l2_bank_if vif, int cycle);
-      for (int p = 0; p < MaxPorts; p++) begin
-        if (vif.inv_ack[p].valid) begin
-          model.invalidation_gone(p, line[p], cycle);
-          busy[p] = 0;
-        end
-      end
       for (int p = 0; p < MaxPorts; p++) begin
         if (p >= shape.num_ports) begin
           model.check(!vif.inv[p].valid, cycle, "invalidation on a port the bank lacks");
@@ -251,6 +250,12 @@ package l2_bank_agents_pkg;
         end else if (!busy[p] && chance(other_percent)) begin
           // Another bank's invalidation takes the slot for a while
           other_until[p] = cycle + 1 + $urandom_range(0, 5);
+        end
+        if (vif.inv_ack[p].valid) begin
+          model.check(busy[p] && vif.inv_ack[p].tracker == tracker[p], cycle,
+                      "acknowledgment without its invalidation");
+          model.invalidation_gone(p, line[p], cycle);
+          busy[p] = 0;
         end
       end
     endfunction
