@@ -217,8 +217,6 @@ module sau_l2_tag
   // Stage 0: arbitration
   // ==========================================================================
   sau_l2_hazard_t                                hazard;
-  logic                                          readmit_reads;
-  logic                                          readmit_held;
   logic                                          walk_held;
   logic                                          walk_take;
   logic                                          new_take;
@@ -228,17 +226,10 @@ module sau_l2_tag
   logic                                          s0_valid;
   stage_t                                        s0;
 
-  assign readmit_reads = (readmit_i.req.status == L2_ST_OK) && !readmit_i.bus_error;
-
-  // A request that may read data waits while the compare stage holds a
-  // possible writer of its macro pair at another line
-  assign readmit_held = hazard.valid && readmit_reads &&
-                        (readmit_i.req.addr[LineOffW+BankBits] == hazard.pair) &&
-                        (readmit_i.req.addr[L2AddrW-1:LineOffW] != hazard.line);
   assign walk_held = hazard.valid && (walk_i.set[0] == hazard.pair);
 
   assign fill_take_o    = fill_offer_i.valid;
-  assign readmit_take_o = !fill_take_o && readmit_i.valid && !readmit_held;
+  assign readmit_take_o = !fill_take_o && readmit_i.valid;
   assign walk_take      = !fill_take_o && !readmit_take_o && walk_i.valid && !walk_held;
   assign walk_ready_o   = walk_take;
 
@@ -994,6 +985,14 @@ module sau_l2_tag
   a_new_accept_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({new_accept_o, walk_ready_o}))
   else $error("bank %0d: accept unknown", Bank);
+
+  // The trackers withhold a re-admission that the data hazard holds
+  a_readmit_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    readmit_take_o && hazard.valid && (readmit_i.req.status == L2_ST_OK) &&
+    !readmit_i.bus_error && (readmit_i.req.addr[LineOffW+BankBits] == hazard.pair) |->
+      (readmit_i.req.addr[L2AddrW-1:LineOffW] == hazard.line))
+  else $error("bank %0d: re-admission two cycles behind a writer of its pair", Bank);
 
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -28,6 +28,7 @@ module sau_l2_track
   input  logic                                           fill_take_i,
   input  logic                                           readmit_take_i,
   input  sau_l2_decide_t                                 decide_i,
+  input  sau_l2_hazard_t                                 hazard_i,
 
   // Data path
   input  logic [TrackerW-1:0] fill_tracker_i,
@@ -52,6 +53,7 @@ module sau_l2_track
   // ==========================================================================
   localparam int unsigned NumCores      = Cfg.num_cores;
   localparam int unsigned WbBuffers     = Cfg.wb_buffers;
+  localparam int unsigned BankBits      = l2_bank_bits(Cfg.num_banks);
   localparam int unsigned WbCountW      = $clog2(WbBuffers + 1);
   localparam int unsigned Beats         = BeatsPerLine;
   localparam logic [Beats-1:0] AllBeats = '1;
@@ -378,6 +380,7 @@ module sau_l2_track
   // ==========================================================================
   logic [Entries-1:0][Entries-1:0] entry_older_than;
   logic [Entries-1:0]              eligible;
+  logic [Entries-1:0]              held;
   logic [Entries-1:0]              line_failed;
   logic                            park_ready;
   logic                            park_failed;
@@ -401,10 +404,20 @@ module sau_l2_track
       end
     end
 
+    // The oldest ready entry is withheld, and no younger one offered, while
+    // the compare stage holds a possible writer of its macro pair at another
+    // line. The compares are made for every entry ahead of the pick.
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      held[entry] = hazard_i.valid && (entry_req_q[entry].status == L2_ST_OK) &&
+                    !entry_bus_error_q[entry] &&
+                    (entry_req_q[entry].addr[LineOffW+BankBits] == hazard_i.pair) &&
+                    (entry_line_q[entry] != hazard_i.line);
+    end
+
     readmit_o = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       if (eligible[entry] && !(|(eligible & entry_older_than[entry]))) begin
-        readmit_o.valid     = 1'b1;
+        readmit_o.valid     = !held[entry];
         readmit_o.entry     = EntryW'(entry);
         readmit_o.bus_error = entry_bus_error_q[entry];
         readmit_o.req       = entry_req_q[entry];
