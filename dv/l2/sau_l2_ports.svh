@@ -63,6 +63,7 @@ class l2_port;
   int unsigned     w_read_line   = 10;
   int unsigned     w_evict       = 3;
   bit              hot_word;
+  int unsigned     hit_permille  = 300;
   bit              uncached;
   int unsigned     next_tag;
 
@@ -367,6 +368,9 @@ class l2_port;
       valid_drive = 0;
       return;
     end
+
+    // Loads that hit use no channel, so they go on beside the requests
+    if (is_core && random_on && !in_reset && $urandom_range(999) < hit_permille) l1_load(next_cycle - 1);
     if (current == null) begin
       if (directed.size() > 0) begin
         if (directed[0].tag_fixed() ? tag_free(directed[0].tag, directed[0]) : take_tag(directed[0])) begin
@@ -445,6 +449,20 @@ class l2_port;
       return make(L2_WRITE, line_address(line) | 32'({$urandom_range(3), 4'd0}), 0, random_mask(),
                  random_data());
     return atomic_item(line);
+  endfunction
+
+  function void l1_load(longint cycle);
+    line_t       valid_lines[$];
+    line_t       line;
+    int unsigned word;
+    byte_mask_t  bytes = '0;
+    foreach (l1[l]) if (l1[l].state == L1_VALID) valid_lines.push_back(l);
+    if (valid_lines.size() == 0) return;
+    line = valid_lines[$urandom_range(valid_lines.size() - 1)];
+    word = $urandom_range(7);
+    bytes[8*word+:8] = 8'hff;
+    sh.model.add_check(line, -1, cycle, cycle + 1, bytes, l1[line].data, $sformatf("L1 hit of core %0d", id));
+    l1_hits++;
   endfunction
 
   // Loads that hit are checked here and send nothing
