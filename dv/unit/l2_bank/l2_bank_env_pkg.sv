@@ -866,6 +866,65 @@ package l2_bank_env_pkg;
       end_test("writeback_error");
     endtask
 
+    // A request parks on a tracker in the cycle in which the tracker ends
+    task automatic test_park_at_end();
+      bank_item item;
+      line_t    victim;
+      int       set;
+      int       base;
+
+      begin_test("park_at_end");
+      set = shape.sets > 7 ? 7 : 1;
+
+      // Atomic of an evicted line decided around its write-back's answer
+      for (int offset = -5; offset <= -1; offset++) begin
+        base = 300 + 16 * (offset + 5);
+        for (int w = 0; w < shape.ways; w++) write(accelerator(w), shape.line_of(set, base + w), 0,
+                                                   random_chunk());
+        wait_quiet("dirty set");
+        // Every line of the set is dirty, so the miss writes one back
+        memory.hold_writebacks = 1;
+        write(accelerator(0), shape.line_of(set, base + 15), 2, random_chunk());
+        for (int waited = 0; waited < 200 && memory.writebacks.size() == 0; waited++) step();
+        model.check(memory.writebacks.size() == 1, cycle, "no write-back of a dirty victim");
+        if (memory.writebacks.size() == 0) begin
+          memory.release_writebacks();
+          break;
+        end
+        victim = memory.writebacks[0].line;
+        wait_cycles(6);
+        for (int t = -6; t <= 3; t++) begin
+          if (t == 0) memory.release_writebacks();
+          if (t == offset) send(item, core(0), L2_FETCH_ADD, victim, 8, 16'hffff, 128'd1, 1);
+          step();
+        end
+        wait_quiet("atomic around a write-back answer");
+      end
+
+      // Miss decided around the end of a fill tracker, every tracker busy
+      for (int offset = 0; offset <= 8; offset += 2) begin
+        memory.hold_fills = 1;
+        for (int t = 0; t < shape.trackers; t++) begin
+          send(item, t % shape.num_ports, L2_READ, shape.line_of(t % shape.sets, 400 + 16 * offset + t), 0);
+        end
+        for (int waited = 0; waited < 200 && memory.fills.size() < shape.trackers; waited++) step();
+        memory.beat_gap = 0;
+        for (int t = 0; t <= 12; t++) begin
+          if (t == 0) memory.release_oldest_fill();
+          if (t == offset) begin
+            void'(ingress.push(shape.num_ports - 1, L2_READ,
+                               address(shape.line_of(set, 500 + offset), 0), 16'hffff, '0, 0, 0));
+          end
+          step();
+        end
+        memory.hold_fills = 0;
+        memory.release_fills();
+        memory.defaults();
+        wait_quiet("miss around a tracker's end");
+      end
+      end_test("park_at_end");
+    endtask
+
     // ========================================================================
     // Tests: walker
     // ========================================================================
@@ -1019,6 +1078,7 @@ package l2_bank_env_pkg;
       test_victim_writeback();
       test_fill_error();
       test_writeback_error();
+      test_park_at_end();
       test_clean_all();
       test_flush_all();
       test_random_collide();
