@@ -98,8 +98,6 @@ module sau_l2_axi
   logic [BankW-1:0] b_bank;
   logic [TrackerW-1:0] b_tracker;
 
-  assign r_bank    = m_axi_rid_i[AxiIdW-1-:BankW];
-  assign r_tracker = m_axi_rid_i[TrackerW-1:0];
   assign b_bank    = m_axi_bid_i[AxiIdW-1-:BankW];
   assign b_tracker = m_axi_bid_i[TrackerW-1:0];
 
@@ -198,6 +196,36 @@ module sau_l2_axi
   // ==========================================================================
   // Read return
   // ==========================================================================
+  // R beats are registered as they arrive and every lookup by ID works on
+  // the registered beat, which still reaches its bank one cycle after the
+  // handshake.
+  logic              r_valid_q;
+  logic [AxiIdW-1:0] r_id_q;
+  logic [       1:0] r_resp_q;
+  logic              r_last_q;
+  logic [ChunkW-1:0] r_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_id_q    <= '0;
+      r_resp_q  <= '0;
+      r_last_q  <= 1'b0;
+      r_data_q  <= '0;
+    end else begin
+      r_valid_q <= r_take;
+      if (r_take) begin
+        r_id_q   <= m_axi_rid_i;
+        r_resp_q <= m_axi_rresp_i;
+        r_last_q <= m_axi_rlast_i;
+        r_data_q <= m_axi_rdata_i;
+      end
+    end
+  end
+
+  assign r_bank    = r_id_q[AxiIdW-1-:BankW];
+  assign r_tracker = r_id_q[TrackerW-1:0];
+
   // Per ID: line of the read, beat count and first error of the burst
   logic [LineAddrW-1:0] read_line_q [NumBanks][Trackers];
   logic [    BeatW-1:0] beat_count_q[NumBanks][Trackers];
@@ -208,6 +236,7 @@ module sau_l2_axi
   logic                 r_error;
   logic                 r_failed;
   logic                 r_decode;
+  logic [LineAddrW-1:0] r_line;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_read_bank
     for (genvar t = 0; t < Trackers; t++) begin : g_read_id
@@ -217,7 +246,7 @@ module sau_l2_axi
       logic returned;
 
       assign issued   = ar_take && ar_new.id == Id;
-      assign returned = r_take && m_axi_rid_i == Id;
+      assign returned = r_valid_q && r_id_q == Id;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -230,13 +259,13 @@ module sau_l2_axi
             read_line_q[b][t] <= ar_new.line;
           end
           if (returned) begin
-            beat_count_q[b][t] <= m_axi_rlast_i ? '0 : beat_count_q[b][t] + 1'b1;
-            if (m_axi_rlast_i) begin
+            beat_count_q[b][t] <= r_last_q ? '0 : beat_count_q[b][t] + 1'b1;
+            if (r_last_q) begin
               error_seen_q[b][t] <= 1'b0;
               error_dec_q[b][t]  <= 1'b0;
             end else if (r_error && !error_seen_q[b][t]) begin
               error_seen_q[b][t] <= 1'b1;
-              error_dec_q[b][t]  <= m_axi_rresp_i == RespDecErr;
+              error_dec_q[b][t]  <= r_resp_q == RespDecErr;
             end
           end
         end
@@ -245,16 +274,18 @@ module sau_l2_axi
   end
 
   // SLVERR and DECERR both have the high response bit set
-  assign r_error = m_axi_rresp_i[1];
+  assign r_error = r_resp_q[1];
 
   always_comb begin
     r_beat   = '0;
     r_failed = r_error;
-    r_decode = m_axi_rresp_i == RespDecErr;
+    r_decode = r_resp_q == RespDecErr;
+    r_line   = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned t = 0; t < Trackers; t++) begin
-        if (m_axi_rid_i == axi_id(BankW'(b), TrackerW'(t))) begin
+        if (r_id_q == axi_id(BankW'(b), TrackerW'(t))) begin
           r_beat = beat_count_q[b][t];
+          r_line = read_line_q[b][t];
           if (error_seen_q[b][t]) begin
             r_failed = 1'b1;
             r_decode = error_dec_q[b][t];
@@ -264,60 +295,13 @@ module sau_l2_axi
     end
   end
 
-  // Beats reach their bank one cycle after the handshake
-  logic                          r_valid_q;
-  logic              [BankW-1:0] r_bank_q;
-  sau_l2_fill_beat_t             r_beat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_bank_q  <= '0;
-      r_beat_q  <= '0;
-    end else begin
-      r_valid_q <= r_take;
-      if (r_take) begin
-        r_bank_q         <= r_bank;
-        r_beat_q.valid   <= 1'b1;
-        r_beat_q.tracker <= r_tracker;
-        r_beat_q.beat    <= r_beat;
-        r_beat_q.error   <= r_error;
-        r_beat_q.data    <= m_axi_rdata_i;
-      end
-    end
-  end
-
-  // A failed fill is reported from the cycle after its last beat, which
-  // keeps the line lookup by ID off the path from the R inputs.
-  logic                 fail_q;
-  logic                 fail_decode_q;
-  logic [LineAddrW-1:0] fail_line;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fail_q        <= 1'b0;
-      fail_decode_q <= 1'b0;
-    end else begin
-      fail_q        <= r_take && m_axi_rlast_i && r_failed;
-      fail_decode_q <= r_decode;
-    end
-  end
-
-  always_comb begin
-    fail_line = '0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      for (int unsigned t = 0; t < Trackers; t++) begin
-        if (32'(r_bank_q) == b && 32'(r_beat_q.tracker) == t) begin
-          fail_line = read_line_q[b][t];
-        end
-      end
-    end
-  end
-
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      fill_beat_o[b]       = r_beat_q;
-      fill_beat_o[b].valid = r_valid_q && 32'(r_bank_q) == b;
+      fill_beat_o[b].valid   = r_valid_q && 32'(r_bank) == b;
+      fill_beat_o[b].tracker = r_tracker;
+      fill_beat_o[b].beat    = r_beat;
+      fill_beat_o[b].error   = r_error;
+      fill_beat_o[b].data    = r_data_q;
     end
   end
 
@@ -581,10 +565,10 @@ module sau_l2_axi
     if (!rst_ni) begin
       bus_err_o <= '0;
     end else begin
-      bus_err_o[ErrFill].valid     <= fail_q;
+      bus_err_o[ErrFill].valid     <= r_valid_q && r_last_q && r_failed;
       bus_err_o[ErrFill].writeback <= 1'b0;
-      bus_err_o[ErrFill].decode    <= fail_decode_q;
-      bus_err_o[ErrFill].line      <= fail_line;
+      bus_err_o[ErrFill].decode    <= r_decode;
+      bus_err_o[ErrFill].line      <= r_line;
 
       bus_err_o[ErrWb].valid       <= b_take && m_axi_bresp_i[1];
       bus_err_o[ErrWb].writeback   <= 1'b1;
@@ -663,8 +647,8 @@ module sau_l2_axi
   assert property (m_axi_rvalid_i |-> read_busy_q[m_axi_rid_i])
   else $error("R beat for ID %0d without a read in flight", m_axi_rid_i);
 
-  assert property (m_axi_rvalid_i |-> m_axi_rlast_i == (r_beat == BeatW'(BeatsPerLine - 1)))
-  else $error("RLAST not on beat %0d of its burst for ID %0d", BeatsPerLine, m_axi_rid_i);
+  assert property (r_valid_q |-> r_last_q == (r_beat == BeatW'(BeatsPerLine - 1)))
+  else $error("RLAST not on beat %0d of its burst for ID %0d", BeatsPerLine, r_id_q);
 
   assert property (m_axi_bvalid_i |-> write_busy_q[m_axi_bid_i])
   else $error("B response for ID %0d without a write in flight", m_axi_bid_i);
