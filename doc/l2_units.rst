@@ -299,7 +299,7 @@ Uncontended miss, ``fill_req_ready_i`` high            fill read taken in ``s + 
 Admitted ``WRITE`` or atomic without error             ``hazard_o`` valid with its line and pair in ``s + 2``
 Order of one line's answers                            admission order over all ports; error answers (codes 1 to 3) exempt
 ``ST_BUS_ERR`` answer                                  required when admitted before the failed fill's read was taken, allowed up to ``e + 8 + 2 × trackers``
-Invalidation to a port in reset                        acknowledged in the cycle after its grant; the bank may also drop it
+Invalidation to a port in reset                        acknowledged in the cycle of its grant or the next; the bank may also drop it
 Write-back of a line not written since its fill        a failure, because clean victims and clean lines are not written back
 Refill of a line in a set not yet past ``ways`` lines  a failure, because a miss takes an invalid way first
 Walker step result                                     ``walk_result_o`` valid 3 cycles after ``walk_ready_o``
