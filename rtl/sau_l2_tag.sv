@@ -921,15 +921,17 @@ module sau_l2_tag
   end
 
   // Rows for the fills' tag writes, kept current by every tag write of
-  // their set
+  // their set. Every decision loads its row into the first free tracker,
+  // taken or not, which keeps the outcome off this wide enable. The row of a
+  // tracker that is not a fill is never read.
   always_ff @(posedge clk_i) begin
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
       if (tag_write && (trk_view_i[tracker].set == s1_q.set)) begin
         fill_rows_q[tracker][s1_q.way] <= tag_write_tag;
       end
     end
-    if (decide.take[0].valid && (decide.take[0].kind == L2_TRK_FILL)) begin
-      fill_rows_q[decide.take[0].tracker] <= tags;
+    if (s3_valid_q && first_free_valid) begin
+      fill_rows_q[first_free] <= tags;
     end
   end
 
