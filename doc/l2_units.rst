@@ -201,7 +201,198 @@ the registers, drives ``busy_o`` and a one-cycle ``done_o``, and per bank
 3 Bank internals
 ================
 
-This section is written with the bank's RTL.
+3.1 Structure
+-------------
+
+``sau_l2_tag`` runs stages 0 to 3 and owns the tag macro, the sharer
+register files and the valid, dirty and tree flops. ``sau_l2_track`` holds
+the line trackers, the fill gather buffers and the park buffer, and changes
+them only at the edges that end the arbitration and decision cycles.
+``sau_l2_data`` runs stages 4 to 6. The types that pass between the units
+are in the bank section of ``sau_l2_pkg`` and are listed below.
+
+========================  ==============  ===========================================================
+Type                      From            Contents
+========================  ==============  ===========================================================
+``sau_l2_trk_view_t``     trackers        per tracker: taken, excludes its way, line, set and way
+``sau_l2_entry_view_t``   trackers        per park entry: taken and line, with the age matrix
+``sau_l2_fill_offer_t``   trackers        the oldest gathered fill
+``sau_l2_readmit_t``      trackers        the oldest ready entry and its request
+``sau_l2_decide_t``       decision        up to two trackers taken, the fill passed, the park change
+``sau_l2_dreq_t``         decision        the request of the data-read stage, from a register
+========================  ==============  ===========================================================
+
+3.2 Tag pipeline
+----------------
+
+The arbitration stage takes a gathered fill, else the oldest ready park
+entry, else the walker step, else the ingress candidate. A re-admission or a
+walker step that would read data is held while the compare stage holds a
+possible writer of its macro pair. A re-admission is held only for another
+line, and a walker step for any line of the pair. A held source gives the
+cycle to the next one, and no younger park entry takes its place. The
+trackers make the re-admission's hold themselves, comparing every entry's
+line with ``hazard_o`` before the oldest is picked, because the path from
+the park buffer through ``new_accept_o`` into the ingress is the longest of
+the block.
+``new_accept_o`` is high when no higher source takes the cycle and the free
+park entries outnumber the new requests in stages 1 to 3.
+
+The tag-read stage reads the set's row of the tag macro, 32 bits per way
+with the tag in the low bits, and both sharer register files (four ways of
+16 bits each). The tag macro has no write mask, so a fill writes the whole
+row. Each fill tracker has a copy of its set's row, taken at the miss's
+decision and patched by every later tag write of that set, and the fill
+writes that copy with its own tag in its way.
+
+The compare stage compares the eight tags, reads the valid, dirty and tree
+flops of the set, and compares the request's line with every tracker and
+park entry and its set with every tracker that holds or reserves a way. The
+results are registered. The decision corrects them for the decision one
+cycle ahead from a register of that decision's outcome: its new valid,
+dirty, tree and sharer values when the set is the same, the trackers it
+took, and the park entry it filled. The sharer files are written by every
+decision with the set's whole row. The compare stage takes the row from
+the previous decision's register when the sets match, because the
+register file returned the old row in that cycle.
+
+The decision takes the outcomes of the specification in order. The victim
+is the lowest invalid way that is not excluded, else the tree's way when it
+is not excluded, else the lowest way left. A way is excluded while a fill
+reserves it or an invalidate or clean tracker holds its line. A miss also
+never picks the way that the decision just before it wrote in the same set.
+A request of that line two cycles behind the writer is not held in
+arbitration, and if the line were evicted between them, that request would
+miss and read a dirty victim of the writer's macro pair in the cycle of the
+write. The tree has
+``ways − 1`` node bits per set, numbered from the root as 1 with children
+``2n`` and ``2n + 1``. A node bit of 1 points to the upper half, and a hit
+or fill sets every node on its way's path to point away from it.
+
+3.3 Trackers and park buffer
+----------------------------
+
+A tracker is taken at a decision and ends as listed below. A tracker that
+ends frees its slot for the next decision.
+
+==========  ====================================================  ===========================================
+Kind        Work                                                  Ends
+==========  ====================================================  ===========================================
+Fill        read request, four beats, fill offer                  at the fill's decision, or when a beat fails
+Invalidate  invalidations to the cores of its mask                when every one is acknowledged
+Evict       invalidations and the write-back of a dirty line      when both are done
+Clean       write-back                                            when the write-back is answered
+==========  ====================================================  ===========================================
+
+A fill tracker offers its read on ``fill_req_o`` from the cycle after its
+decision. Of several, the lowest-numbered goes first, and an offered read
+stays offered until it is taken. The gathered fill is offered in the cycle
+after its last beat, the oldest tracker first. Invalidations are offered
+from the cycle in which the taking request is in the data-out stage. A
+granted invalidation waits for its acknowledgment, which may come in the
+cycle of the grant.
+
+A park entry records its request, its line and what it waits for. An entry
+waiting for a tracker is ready when that tracker's work is done (the fill
+admitted, or the tracker ended), an entry waiting for the free trackers is
+ready when any tracker ends, and both are ready at once when that happens
+in the cycle they park. A chained entry is ready once the entry ahead of it
+has left. A fill whose beats carry an error marks every entry of its line
+with the bus error, including one that parks in the same cycle.
+
+The bank counts its free write-back buffers. A buffer is taken by the
+decision that takes an evict or clean tracker with a write-back, and
+returned by ``wb_done_i``.
+
+3.4 Data path
+-------------
+
+``sau_l2_data`` holds the bank's 32 KiB in four one-port 256 x 256 macros,
+arranged in two pairs. The low set bit picks the pair, and each access reads
+or writes the whole 64-byte line, 32 bytes in each macro of the pair. The row
+of a line is ``{set[5:1], way}``, and line bits 255 to 0 sit in the first
+macro of the pair.
+
+A request in the data-read stage reads its line when the decision performs it
+(``READ``, ``READ_LINE``, ``WRITE`` and atomics) or when it carries a victim
+for a write-back. Fills write the whole line and read nothing. The line is
+written in the data-write stage from a register, so the macro data pins never
+see the end of the ALU.
+
+The line is taken from the pipeline, and the macros are not read, when a
+writer of the same location is found in one of the places below. Writers are
+fills, and ``WRITE`` and atomics that the decision performs. The youngest
+writer is taken first.
+
+=========================  ============================  ====================
+Writer at the data read    Taken in the data-out stage   Register
+=========================  ============================  ====================
+in the data-out stage      from the data-write stage     ``write_line_q``
+in the data-write stage    written the cycle before      ``written_line_q``
+written the cycle before   written two cycles before     ``older_line_q``
+=========================  ============================  ====================
+
+Forwarding compares the location (pair and row) rather than the line address,
+because the decision hands the data path a set and a way. Requests that only
+read are not forwarding sources, since the macro holds the same line.
+
+Note that the third source is never needed for correct data. The macro
+already holds a row written two cycles before the data-out stage when it is
+read. It is kept because the specification forbids the macro read in that
+case, and it costs one 512-bit register.
+
+The data-out stage picks the old line, then the chunk (``offset[3:2]``) and
+the 64-bit word (``offset[3:1]``). A ``WRITE`` merges its masked bytes into
+the chunk. An atomic goes through one ``sau_atomic_alu``, with its operand and
+compare value placed in the operated half in the data-read stage. A 32-bit
+atomic operates on the upper half when ``offset[0]`` is set. A ``READ``
+returns its chunk with the bytes outside the mask set to zero, and an error
+response carries zero data.
+
+3.5 Decisions
+-------------
+
+The bank makes the choices below where the specification leaves the
+outcome open.
+
+=====================================================  ====================================================================
+Case                                                   Outcome
+=====================================================  ====================================================================
+Flush step on a clean line without sharers             needs a free tracker, else retried, and takes none
+Walker step and a possible writer of its pair          held in arbitration for any line of the pair
+Fill whose read fails                                  entries of its line at that edge answer ``L2_ST_BUS_ERR``, later ones refill
+Victim of a miss right behind a write of its set       the written way is not picked (section 3.2)
+Counter events                                         ``events_o`` is high in the cycle after the decision
+=====================================================  ====================================================================
+
+3.6 Checks run
+--------------
+
+The data path has its own testbench (``dv/unit/l2_data``), which drives it
+as the decision would, with the data hazard rule, and checks every response,
+victim line and end against an in-order line model. It was also run against
+planted faults in a copy of the data path (forwarding priority, forwarding
+compare, atomic result, read mask), and each was caught. The bank is checked
+by the bank testbench and the top-level tests. The results of the last runs
+are listed below.
+
+=============================================  ==========================================================
+Run                                            Result
+=============================================  ==========================================================
+Lint of the L2 build                           no warning from either tool
+Elaboration check of the L2 build              passed
+Data path testbench, simulator of record       303,153 checks passed, none failed
+Data path testbench, Verilator                 303,075 checks passed, none failed
+Bank testbench, full and formal size           1,216,632 checks passed, none failed
+Top-level tests, simulator of record           33 runs passed, none failed
+Synthesis of the L2 build, slow corner         2,222 ps met with 4 ps to spare by the layout estimate
+=============================================  ==========================================================
+
+Before repair, the longest paths of the bank run from the decision into the
+trackers' state (about 210 ps short of the period on the ideal clock), and
+the layout estimate closes them. The formal size of the bank is linted by
+slang only, because Verilator warns of index widths there that the shipped
+builds do not have.
 
 4 Memory port, walker and register decisions
 ============================================
