@@ -136,10 +136,12 @@ class l2_test_random_collide extends l2_test;
 
   task body();
     int unsigned cycles = 2500;
+    int unsigned ready = 700;
     void'($value$plusargs("CYCLES=%d", cycles));
+    void'($value$plusargs("READY=%d", ready));
     sh.pool.delete();
     for (int i = 0; i < 6; i++) sh.pool.push_back(line_at(i % 2, 7, 1 + i / 2));
-    random_backpressure(700);
+    random_backpressure(ready);
     axi_delays(1, 25);
     foreach (env.ports[p]) begin
       env.ports[p].error_permille = 20;
@@ -164,10 +166,16 @@ class l2_test_random extends l2_test;
 
   task body();
     int unsigned cycles = 3000;
+    int unsigned ready = 750;
+    int unsigned delay = 40;
+    int unsigned sets = 3;
     void'($value$plusargs("CYCLES=%d", cycles));
-    make_pool(3, 12);
-    random_backpressure(750);
-    axi_delays(1, 40);
+    void'($value$plusargs("READY=%d", ready));
+    void'($value$plusargs("DELAY=%d", delay));
+    void'($value$plusargs("SETS=%d", sets));
+    make_pool(sets, 12);
+    random_backpressure(ready);
+    axi_delays(1, delay);
     env.axi.read_error_permille  = 5;
     env.axi.write_error_permille = 5;
     foreach (env.ports[p]) env.ports[p].error_permille = 10;
