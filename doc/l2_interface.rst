@@ -287,7 +287,8 @@ before its response has ended (section 3.2).
 ==========
 
 Requests of one port to one line are performed, and answered, in the port's
-order. Requests of one port to different lines may be performed and
+order. An error response (codes 1 to 3) performs nothing and may overtake
+the port's older requests to the line, because it never parks. Requests of one port to different lines may be performed and
 answered in any order. Each line is served by one bank, and the order in
 which the bank performs a line's requests is the single order of that line,
 in which atomics are linearizable. A fill and a later invalidation of the
