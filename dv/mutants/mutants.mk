@@ -7,8 +7,9 @@
 MUTANT_UNITS ?= mem_lane ingress doorbell lock_bank waiter drain resp fairness regs fabric_if \
                 dsp_ingress dsp_queue dsp_launch dsp_resp dsp_monitor dsp_regs
 
-# One table per block: the synchronization unit's and the job dispatcher's
-MUTANT_TABLE := dv/mutants/mutants.tsv dv/mutants/dispatch_mutants.tsv
+# One table per block: the synchronization unit's, the job dispatcher's and
+# the shared L2's
+MUTANT_TABLE := dv/mutants/mutants.tsv dv/mutants/dispatch_mutants.tsv dv/mutants/l2_mutants.tsv
 MUTANT_IDS   := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
                   '!/^\#/ && index(units, " " $$2 " ") { print $$1 }' $(MUTANT_TABLE))
 MUTANT_DIR   := $(BUILD)/mutants
@@ -55,6 +56,8 @@ MUTANT_RUN = case $$test in \
 	    $(call SIM_CMD,dv/tb/files.f,tb_cluster,1,+TEST=$$name) ;; \
 	  dsp:*) name=$${test\#dsp:}; \
 	    $(call SIM_CMD,dv/dispatch/files.f,tb_dispatch,1,+TEST=$$name +SEED=1) ;; \
+	  l2:*) name=$${test\#l2:}; \
+	    $(call SIM_CMD,dv/l2/files.f,tb_l2,1,$(call SIM_RANDOM_START,1,sau_l2) +TEST=$$name +SEED=1) ;; \
 	  *) false ;; \
 	esac
 
