@@ -384,7 +384,9 @@ Elaboration check of the L2 build              passed
 Data path testbench, simulator of record       303,153 checks passed, none failed
 Data path testbench, Verilator                 303,075 checks passed, none failed
 Bank testbench, full and formal size           1,216,632 checks passed, none failed
-Top-level tests, simulator of record           33 runs passed, none failed
+Bank testbench, Verilator                      1,217,519 checks passed, none failed
+Top-level tests, simulator of record           35 runs passed, none failed
+Top-level tests, Verilator                     35 runs passed, none failed
 Synthesis of the L2 build, slow corner         2,222 ps met with 4 ps to spare by the layout estimate
 =============================================  ==========================================================
 
@@ -511,7 +513,9 @@ behind it. The head's bank, line size, pair bit and error flag are decoded
 as the request enters, so each bank's round robin starts from flops. A
 bank's round-robin pointer moves past a port only when that port's
 candidate is admitted. The in-flight count of a reset epoch runs from a
-request's admission to its ``done_i``.
+request's admission to its ``done_i``. The port resets arrive late in the
+cycle, so each bank's search also finds the runner-up, which takes the grant
+when the winner is in reset.
 
 The ingress makes the choices below where the specification leaves the
 outcome open.
@@ -523,6 +527,7 @@ First cycle after ``rst_ni`` rises                    ``req_ready_o`` low, and f
 ``keep`` on an opcode other than ``WRITE``            cleared before the bank sees it
 ``keep`` on a ``WRITE`` from an accelerator           cleared before the bank sees it
 ``WRITE`` or atomic answered with an error            counted by ``store_hs_o``, so its ``done_o.store`` must be set
+Winner and runner-up of a bank both in reset          no new request admitted by that bank in that cycle
 ====================================================  ==============================================================
 
 7.2 Responses
