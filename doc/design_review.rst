@@ -312,3 +312,119 @@ unless it names the queue's unit testbench.
      - minor
      - The end message carries the lateness, saturated at 16 bits.
      - every top-level test (the scoreboard compares each end message)
+
+3 Shared L2
+===========
+
+The shared L2's plan was reviewed in the same way, by a reviewer who had no
+part in it and who read the requirements, the plan and the synchronization
+unit's drain and requester-reset sections. Every finding below was settled
+in the shared L2 interface specification. A test named here is a top-level
+test of the L2 testbench (``make test``) unless it names the bank's unit
+testbench or a protocol model (``make model``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - JL-1
+     - An accelerator writes chunks 0 and 1 of one line in consecutive
+       cycles. The second write reads the row before the first one's write
+       lands and writes chunk 0 back to its old value. A ``READ_LINE`` right
+       behind a ``WRITE`` likewise installs the old line in an L1 whose
+       sharer bit is set after the write's decision.
+     - serious
+     - Every data read forwards at line granularity from the data-out and
+       data-write stages and from the line written the cycle before, and
+       then skips the macro read.
+     - ``l2_jl1``; bank unit test; pipeline model
+   * - JL-2
+     - Cores 2 and 6 send ``READ_LINE`` of one line in consecutive cycles.
+       Both read the empty sharer vector before either decision writes it,
+       so the second write erases the first core's bit and a later write
+       never invalidates that copy.
+     - serious
+     - The decision forwards its set's new valid bits and sharer vectors to
+       the younger requests of the set in the tag-read and compare stages.
+     - ``l2_jl2``; bank unit test; pipeline model
+   * - JL-3
+     - A miss picks a clean victim with no sharers. The victim's tracker
+       ends at once, an accelerator writes the victim as a hit, and the
+       miss's fill overwrites the way, so the write is lost. A second miss
+       in the set can pick the same way.
+     - serious
+     - The victim is invalidated at the decision, the fill tracker reserves
+       the set and way until its fill passes the decision, and victim choice
+       skips reserved and held ways.
+     - ``l2_jl3``, ``l2_ways_reserved``; bank unit test
+   * - JL-4
+     - A ``WRITE`` of 1 is parked behind a busy line. In the cycle before its
+       re-admission a younger ``WRITE`` of 2 from the same port is admitted
+       as new, passes the first one's decision, and is overwritten, so the
+       line ends at 1.
+     - serious
+     - A request that parks on a line with park entries waits behind the
+       youngest of them, and a re-admitted request keeps its entry until it
+       has passed the decision. A request that parks again keeps its place.
+     - ``l2_jl4``; bank unit test; pipeline model
+   * - JL-5
+     - A core releases a lock and goes on storing, so a count of writes in
+       flight never reaches zero. A count frozen at the rise is emptied by a
+       later hit while an earlier miss is in flight. A write discarded by a
+       port reset or answered with an error hangs the drain.
+     - serious
+     - Two counts per port, one per drain epoch taken at the handshake. A
+       rise flips the epoch and waits for the old count. A write leaves its
+       count when performed, answered with an error or discarded. After an
+       abandoned drain the next rise waits for both counts.
+     - ``l2_jl5``, ``l2_drain_idle``
+   * - JL-6
+     - Two 1R1W 128 x 64 register files per bank hold 16 Kbit of sharer
+       vectors where 8 Kbit are needed.
+     - minor
+     - Two 64 x 64 register-file macros per bank.
+     - ``make synth`` (macro count)
+   * - JL-7
+     - With misses in all four banks in one cycle, the fourth AR cannot
+       leave within 3 cycles of its decision, and a victim read or full
+       write-back buffers delay the response after the last R beat.
+     - minor
+     - The miss targets hold for the uncontended miss, and the specification
+       gives the arbitration for the rest.
+     - ``l2_miss_timing``
+   * - JL-8
+     - An atomic on a line cached only by its requester must first
+       invalidate that copy, so it cannot meet the fixed hit latency.
+     - minor
+     - The fixed latency covers writes and atomics on lines with no sharer
+       to invalidate.
+     - ``l2_smoke``, ``l2_atomics``
+   * - JL-9
+     - Invalidations formed at the decision can enter a core's queue two
+       cycles ahead of a fill that left the decision earlier, so an L1 still
+       waiting for the fill ignores the invalidation and installs the old
+       line.
+     - serious
+     - Invalidations are offered to the output queues from the data-out
+       cycle of the request that decided them, in bank order with the
+       responses.
+     - ``l2_jl9``; message model
+   * - JL-10
+     - After a port reset ends, a parked miss from before the reset answers
+       with a tag that the core has already reused.
+     - serious
+     - Every admitted request carries its port's reset epoch, and a response
+       from an older epoch is discarded.
+     - ``l2_reset_parked``, ``l2_port_reset``
+   * - JL-11
+     - The synchronization unit's fabric build has 32 drain requesters and
+       the L2 has 20 ports, with no mapping.
+     - minor
+     - The L2 pairs with the cluster build. The fabric build's sources 20 to
+       31 are acknowledged elsewhere in the SoC.
+     - not testable at the L2's ports; stated in the specification
