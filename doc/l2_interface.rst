@@ -395,9 +395,12 @@ that may park finds an entry. Fills and walker steps never park.
 
 A miss picks the lowest invalid way of its set. When every way is valid it
 picks the pseudo-LRU way (a tree of 7 bits per set, updated by every hit and
-fill). A way that is reserved by a fill, or whose line is held by a tracker,
-is never picked. If the pseudo-LRU way is excluded, the lowest way that is
-not is picked.
+fill). A way that is reserved by a fill, whose line is held by a tracker, or
+that the decision of the cycle before wrote in this set is never picked. If
+the pseudo-LRU way is excluded, the lowest way that is not is picked. The
+last exclusion keeps the victim read of a dirty line away from the write of
+the request right ahead, which the data hazard rule of section 6.7 lets
+through because both have the same line address at admission.
 
 A valid victim is invalidated in the L2 at the decision, and its tracker
 invalidates every sharer and, if the victim is dirty, writes the line back.
@@ -789,9 +792,10 @@ bank's RTL follows them.
    free trackers. The victim's tracker has no work and is freed in the
    decision cycle.
 3. The victim's row is read only when the victim is dirty.
-4. Row forwarding and the read hold compare the set and way of the data
-   access, so a victim read takes the row of a write to the victim line
-   from the pipeline.
+4. Row forwarding compares the set and way of the data access, so a
+   victim read takes the row of a write to the victim line from the
+   pipeline. The read hold compares the pair and the line address, because
+   arbitration does not know the way.
 5. A fill tracker's work is done at the fill's admission and its end at the
    fill's decision. The end readies the entries waiting on the free
    trackers.
