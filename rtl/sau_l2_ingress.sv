@@ -82,6 +82,10 @@ module sau_l2_ingress
     return BankW'((addr >> BankLsb) & BankMask);
   endfunction
 
+  function automatic logic [NumPorts-1:0] lowest(logic [NumPorts-1:0] ports);
+    return ports & (~ports + 1'b1);
+  endfunction
+
   function automatic logic pair_of(logic [L2AddrW-1:0] addr);
     return (Cfg.sets_per_bank > 1) ? addr[PairBit] : 1'b0;
   endfunction
@@ -252,6 +256,14 @@ module sau_l2_ingress
 
     // The pop arrives late from the bank arbiters, so both next heads are
     // formed before it and it drives only the final select.
+    logic   [NumBanks-1:0] entry_for_bank;
+    logic   [NumBanks-1:0] ring_for_bank;
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank_flag
+      assign entry_for_bank[b] = bank_of(entry_in.addr) == BankW'(b);
+      assign ring_for_bank[b]  = bank_of(ring_head.addr) == BankW'(b);
+    end
+
     always_comb begin
       head_load    = 1'b0;
       head_valid_d = head_valid_q;
@@ -271,8 +283,17 @@ module sau_l2_ingress
       end
     end
 
-    for (genvar b = 0; b < NumBanks; b++) begin : g_bank_flag
-      assign head_for_bank_d[b] = head_valid_d && (bank_of(head_d.addr) == BankW'(b));
+    // Bank flags of the next head, chosen from flags decoded per source so
+    // the pop meets only a narrow select
+    always_comb begin
+      head_for_bank_d = head_for_bank_q;
+      if (pop[p] && (ring_count_q != '0)) begin
+        head_for_bank_d = ring_for_bank;
+      end else if ((pop[p] || !head_valid_q) && push) begin
+        head_for_bank_d = entry_for_bank;
+      end else if (pop[p]) begin
+        head_for_bank_d = '0;
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -396,8 +417,11 @@ module sau_l2_ingress
   // ==========================================================================
   // Bank arbitration
   // ==========================================================================
-  // A port competes for its head's bank unless it is in reset, its output
-  // queue lacks room for the response, or the bank's data hazard holds it.
+  // A port competes for its head's bank unless its output queue lacks room
+  // for the response or the bank's data hazard holds it. The port resets
+  // arrive late, so the search also finds the runner-up, and a winner in
+  // reset hands the grant to it. Only when both are in reset does the bank
+  // go without a new request for that cycle.
   logic [NumPorts-1:0]               room_ok;
   logic [NumBanks-1:0][NumPorts-1:0] held;
   logic [NumBanks-1:0][NumPorts-1:0] request;
@@ -413,7 +437,7 @@ module sau_l2_ingress
       for (int unsigned p = 0; p < NumPorts; p++) begin
         held[b][p] = hazard_i[b].valid && head_ok[p] && (head_pair[p] == hazard_i[b].pair)
             && (head[p].addr[L2AddrW-1:LineOffW] != hazard_i[b].line);
-        request[b][p] = head_for_bank[p][b] && !in_reset[p] && room_ok[p] && !held[b][p];
+        request[b][p] = head_for_bank[p][b] && room_ok[p] && !held[b][p];
       end
     end
   end
@@ -423,16 +447,32 @@ module sau_l2_ingress
     // all zeros both start the search at port 0.
     logic [NumPorts-1:0] mask_q;
     logic [NumPorts-1:0] masked;
-    logic [NumPorts-1:0] after;
-    logic [NumPorts-1:0] wrapped;
+    logic [NumPorts-1:0] masked_more;
+    logic [NumPorts-1:0] rest;
+    logic [NumPorts-1:0] winner;
+    logic [NumPorts-1:0] runner_up;
+    logic                winner_reset;
+    logic                runner_up_reset;
 
-    assign masked         = request[b] & mask_q;
-    assign after          = masked & (~masked + 1'b1);
-    assign wrapped        = request[b] & (~request[b] + 1'b1);
-    assign grant[b]       = (masked != '0) ? after : wrapped;
+    assign masked = request[b] & mask_q;
+    assign masked_more = masked & (masked - 1'b1);
+    assign rest = request[b] & ~mask_q;
 
-    assign new_valid_o[b] = request[b] != '0;
-    assign admit[b]       = new_valid_o[b] && new_accept_i[b];
+    assign winner = (masked != '0) ? lowest(masked) : lowest(request[b]);
+    assign runner_up = (masked_more != '0) ? lowest(
+        masked_more
+    ) : (masked != '0) ? lowest(
+        rest
+    ) : lowest(
+        request[b] & (request[b] - 1'b1)
+    );
+
+    assign winner_reset = (winner & in_reset) != '0;
+    assign runner_up_reset = (runner_up & in_reset) != '0;
+    assign grant[b] = !winner_reset ? winner : runner_up_reset ? '0 : runner_up;
+
+    assign new_valid_o[b] = grant[b] != '0;
+    assign admit[b] = new_valid_o[b] && new_accept_i[b];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -522,7 +562,9 @@ module sau_l2_ingress
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
     assign bad_grant[b] = !$onehot0(
         grant[b]
-    ) || ((grant[b] & ~request[b]) != '0) || ((request[b] != '0) && (grant[b] == '0));
+    ) || ((grant[b] & ~request[b]) != '0) || ((grant[b] & in_reset) != '0) ||
+        (((request[b] & ~in_reset) != '0) && (grant[b] == '0) &&
+         !(g_bank[b].winner_reset && g_bank[b].runner_up_reset));
     assign bad_held[b] = (grant[b] & held[b]) != '0;
     always_comb begin
       bad_port[b] = 1'b0;
@@ -543,6 +585,25 @@ module sau_l2_ingress
 
   assert property (bad_grant_bank == '0)
   else $error("port admitted by two banks in one cycle: %h", bad_grant_bank);
+
+  // The grant equals a plain round robin over the ports out of reset,
+  // except in the cycle that loses both of its leaders to a reset.
+  logic [NumBanks-1:0] bad_order;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_order_check
+    logic [NumPorts-1:0] eligible;
+    logic [NumPorts-1:0] eligible_after;
+    logic [NumPorts-1:0] expected;
+
+    assign eligible = request[b] & ~in_reset;
+    assign eligible_after = eligible & g_bank[b].mask_q;
+    assign expected = (eligible_after != '0) ? lowest(eligible_after) : lowest(eligible);
+    assign bad_order[b]   = (grant[b] != expected)
+        && !(g_bank[b].winner_reset && g_bank[b].runner_up_reset);
+  end
+
+  assert property (bad_order == '0)
+  else $error("bank grant differs from the round robin over ports out of reset: %h", bad_order);
 
   assert property (bad_grant == '0)
   else $error("bank arbiter grant not one-hot over its requests: %h", bad_grant);
@@ -565,6 +626,11 @@ module sau_l2_ingress
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_props
     assert property (reserve_o[p] |-> room_i[p] >= (reserve_line_o[p] ? RoomW'(LineBeats) : RoomW'(1)))
     else $error("port %0d admitted without room for its response", p);
+
+    assert property (!in_reset[p] |=> 32'(g_port[p].head_valid_q) + 32'(g_port[p].ring_count_q) == $past(
+        32'(g_port[p].head_valid_q) + 32'(g_port[p].ring_count_q) + 32'(g_port[p].push) - 32'(pop[p])
+    ))
+    else $error("port %0d request lost or duplicated in its queue", p);
 
     assert property (in_reset[p] |=> !g_port[p].head_valid_q && g_port[p].ring_count_q == '0)
     else $error("port %0d queue not emptied by its reset", p);
