@@ -117,28 +117,33 @@ module sau_l2_resp
     // Entering responses
     // ------------------------------------------------------------------------
     // Banks enter in bank order behind the write pointer. A response of an
-    // older reset epoch, or for a port in reset, is dropped here and its
-    // reservation returned.
+    // older reset epoch is dropped here and its reservation returned. The
+    // port reset arrives late, so it stays out of the write positions. In
+    // reset the beats are still written, but the pointers and count are
+    // cleared and every arriving beat is returned as dropped.
     logic  [ NumBanks-1:0]             hit;
     logic  [ NumBanks-1:0]             enter;
     logic  [ NumBanks-1:0][EnterW-1:0] offset;
     logic  [   EnterW-1:0]             entered;
+    logic  [   EnterW-1:0]             stale;
     logic  [   EnterW-1:0]             dropped;
 
     always_comb begin
       entered = '0;
-      dropped = '0;
+      stale   = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         hit[b]    = bout_i[b].valid && (bout_i[b].port == PortW'(p));
-        enter[b]  = hit[b] && !in_reset_i[p] && (bout_i[b].reset_epoch == reset_epoch_i[p]);
+        enter[b]  = hit[b] && (bout_i[b].reset_epoch == reset_epoch_i[p]);
         offset[b] = entered;
         if (enter[b]) begin
           entered += bout_i[b].is_line ? EnterW'(LineBeats) : EnterW'(1);
         end else if (hit[b]) begin
-          dropped += bout_i[b].is_line ? EnterW'(LineBeats) : EnterW'(1);
+          stale += bout_i[b].is_line ? EnterW'(LineBeats) : EnterW'(1);
         end
       end
     end
+
+    assign dropped = in_reset_i[p] ? entered + stale : stale;
 
     // Slot writes. Every slot's source is found from its distance to the
     // registered write pointer and the bank offsets, so the late data only
@@ -372,6 +377,9 @@ module sau_l2_resp
     assert property (32'(g_port[p].count_q) + 32'(g_port[p].entered) <= Beats + 32'(
         g_port[p].beat_taken))
     else $error("port %0d output queue overflows", p);
+
+    assert property ($countones(g_port[p].slot_write) == 32'(g_port[p].entered))
+    else $error("port %0d entering beat lost or written twice", p);
 
     assert property (32'(g_port[p].reserved) <= 32'(g_port[p].free_q))
     else $error("port %0d reserves more beats than are free", p);
