@@ -169,6 +169,11 @@ module sau_l2_drain
         && (!g_port[p].watch_both_q || g_port[p].count_q[!g_port[p].watch_q] == '0))
     else $error("port %0d drain acknowledged with stores outstanding", p);
 
+    // With nothing outstanding a drain is acknowledged in the cycle after its rise.
+    assert property (g_port[p].rise && !g_port[p].abandoned_q
+        && g_port[p].count_d[g_port[p].epoch_q] == '0 ##1 drain_req_i[p] |-> drain_ack_o[p])
+    else $error("port %0d drain with nothing outstanding not acknowledged at once", p);
+
     for (genvar e = 0; e < 2; e++) begin : g_epoch
       assert property (32'(g_port[p].count_q[e]) + 32'(store_hs_i[p] && drain_epoch_o[p] == e)
           >= 32'(g_port[p].done_count[e]) + 32'(discard_i[p][e]))
