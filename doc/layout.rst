@@ -75,9 +75,8 @@ buffers behind them. The full-size cluster gets some 84,000 hold buffers.
 
 Every top is placed and routed by the stock OpenROAD flow on the ASAP7
 platform, at the WC and BC corners, both timed for setup and hold. The
-macro library has one corner, so both corners read it, and its hold time of
-50 ps holds at BC as well. The settings that differ from the platform's
-defaults are listed below.
+macro library has one corner, so both corners read it. The settings that
+differ from the platform's defaults are listed below.
 
 ======================  ===========  ========  ========  ========
 Setting                 Layout size  Full      Fabric    Dispatch
@@ -89,10 +88,11 @@ Slew and cap. margin    none         20 %      20 %      none
 Pins on the right edge  allowed      none      allowed   allowed
 ======================  ===========  ========  ========  ========
 
-At full size the hold margin is 20 ps, because detailed routing took 11 ps
-from a macro write-address path that repair had left at 10 ps above the
-macro's 50 ps hold time. The lower utilization and density give room for
-the extra hold buffers. The slew and capacitance margins make repair leave
+The macro's hold time of 50 ps is a slow-corner figure that holds at BC as
+well, where it meets the fastest data paths of the block. Repair stops at
+the margin, and with 10 ps detailed routing took 11 ps from a macro
+write-address path, so the full size is repaired to 20 ps. The lower
+utilization and density give room for the extra hold buffers. The slew and capacitance margins make repair leave
 room for the detours of routing, which at 45 % had left 644 pins over the
 slew limit.
 
@@ -204,24 +204,22 @@ Detailed routing left no violation.
 The routed netlist was proved equivalent to the RTL as a whole, in one
 check of 19 min 37 s with a peak of 8.5 GiB.
 
-The macro's hold time of 50 ps is a slow-corner figure, so at BC it meets
-the fastest data paths of the block. Repair stops at the margin, and a
-margin of 10 ps had left a write-address pin 1.25 ps short after detailed
-routing. With 20 ps the worst hold slack at a macro pin is +14.0 ps at BC
-(a write-data pin) and +78.6 ps at WC, read from the final layout. The one
-endpoint that
-misses hold at BC is a register-to-register path from the register block
-to the fairness monitor (``class_map_q[483]``) through one inverter. The
-clock reaches the capturing register 42 ps after the launching one, and
+With the 20 ps margin the worst hold slack at a macro pin is +14.0 ps at BC
+(a write-data pin) and +78.6 ps at WC, read from the final layout, where a
+margin of 10 ps had left a write-address pin 1.25 ps short. The one endpoint
+that misses hold at BC is a register-to-register path from the register
+block to the fairness monitor (``class_map_q[483]``) through one inverter.
+The clock reaches the capturing register 42 ps after the launching one, and
 detailed routing took the whole margin of this path, which repair had left
 without hold buffers. The 28 pins over the platform's slew limit of 320 ps
 reach at most 330.8 ps, at WC.
 
 A first run with the same settings but the pins placed by wire length put
 3,802 of the 4,723 pins on the right edge beside the macro array. Its hold
-repair inserted 47,423 buffers, most of them in the macro channels, and
-global routing still left an overflow of 16,594 tracks after its first
-repair, so that run was stopped in global routing after 48 minutes.
+repair inserted 47,423 buffers, nearly all of them in the right quarter of
+the core, and global routing still left an overflow of 16,594 tracks after
+its first repair. That run was stopped during global routing, 48 minutes
+in.
 
 5.2 Fabric interface
 --------------------
