@@ -262,7 +262,7 @@ package sau_l2_model_pkg;
     line_data_t data;
     string      what;
     l2_write    own;
-    int         tries;
+    int         l1_port = -1;
 
   endclass
 
@@ -427,9 +427,12 @@ package sau_l2_model_pkg;
       process(entry);
     endfunction
 
+    // An L1 hit names its core, whose own writes it may show even when the
+    // write is later answered with an error
     function void add_check(line_t line, int port_key, longint start, longint finish,
-                            byte_mask_t mask, line_data_t data, string what);
+                            byte_mask_t mask, line_data_t data, string what, int l1_port = -1);
       l2_check check = new();
+      check.l1_port  = l1_port;
       check.line     = line;
       check.port_key = port_key;
       check.start    = start;
@@ -494,7 +497,8 @@ package sau_l2_model_pkg;
       for (int i = 0; i < entry.history[b].size(); i++) begin
         l2_write write = entry.history[b][i];
         if (write.start >= check.finish) break;
-        if (write == check.own || write.dropped || !write.resolved) continue;
+        if (write == check.own || !write.resolved) continue;
+        if (write.dropped && !(check.l1_port >= 0 && write.port == check.l1_port)) continue;
         if (check.port_key >= 0 && write.port_key == check.port_key && write.start > check.start)
           continue;
         if (!write.wild && write.data[8*b+:8] !== value) continue;

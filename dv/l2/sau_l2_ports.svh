@@ -461,7 +461,7 @@ class l2_port;
     line = valid_lines[$urandom_range(valid_lines.size() - 1)];
     word = $urandom_range(7);
     bytes[8*word+:8] = 8'hff;
-    sh.model.add_check(line, -1, cycle, cycle + 1, bytes, l1[line].data, $sformatf("L1 hit of core %0d", id));
+    sh.model.add_check(line, -1, cycle, cycle + 1, bytes, l1[line].data, $sformatf("L1 hit of core %0d", id), int'(id));
     l1_hits++;
   endfunction
 
@@ -480,7 +480,7 @@ class l2_port;
         byte_mask_t  bytes = '0;
         bytes[8*word+:8] = 8'hff;
         sh.model.add_check(line, -1, cycle, cycle + 1, bytes, l1[line].data,
-                           $sformatf("L1 hit of core %0d", id));
+                           $sformatf("L1 hit of core %0d", id), int'(id));
         l1_hits++;
         return null;
       end

@@ -116,7 +116,7 @@ class l2_test;
   // A valid L1 copy must hold a value the line may hold now
   function void l1_probe(int core, line_t line, string what);
     if (env.ports[core].l1.exists(line) && env.ports[core].l1[line].state == L1_VALID)
-      sh.model.add_check(line, -1, sh.cycle, sh.cycle + 1, '1, env.ports[core].l1[line].data, what);
+      sh.model.add_check(line, -1, sh.cycle, sh.cycle + 1, '1, env.ports[core].l1[line].data, what, core);
   endfunction
 
   function bit l1_valid(int core, line_t line);
