@@ -7,8 +7,9 @@
 # Tops
 # ============================================================================
 # Each syn/*/pnr.mk adds its targets to PNR_TARGETS and gives every target T
-# its settings as T.top, T.files, T.sdc, T.config and so on (doc/layout.rst
-# lists them). Steps run as T-synth, T-flow and the like into $(BUILD)/T.
+# its settings as T.top, T.files, T.sdc, T.config and so on, which the layout
+# datasheet lists in its section 4. Steps run as T-synth, T-flow and the like
+# into $(BUILD)/T.
 PNR_TARGETS :=
 include $(sort $(wildcard syn/*/pnr.mk))
 
