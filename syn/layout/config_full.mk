@@ -11,7 +11,7 @@ export DESIGN_NAME       = sau_cluster
 # Floorplan and placement
 # ============================================================================
 # The core and the placement density leave room for the hold buffers of the
-# larger margin below, which overflowed global routing at 45 %.
+# larger margin below.
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.56
 

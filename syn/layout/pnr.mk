@@ -31,9 +31,9 @@ pnr.test_args        = +define+SAU_TB_CFG=SauLayoutCfg
 # ============================================================================
 # Full size
 # ============================================================================
-# The routed netlist is checked as a whole, which took 43 minutes and
-# 7.6 GiB on 4 shared threads, so the check gets a longer budget. The report
-# comes ahead of the check to show the layout figures an hour earlier.
+# The routed netlist is checked as a whole, which has taken from 20 to 43
+# minutes and up to 8.5 GiB, so the check gets a longer budget. The report
+# comes ahead of the check, so the layout figures show without waiting.
 pnr-full.top         = sau_cluster
 pnr-full.files       = rtl/sau_cluster.f
 pnr-full.sdc         = syn/layout/sau_cluster.sdc
