@@ -86,6 +86,35 @@ module sau_l2_ingress
     return ports & (~ports + 1'b1);
   endfunction
 
+  // Requesting ports at or below each position, counted up to two by a
+  // log-depth prefix, so the round robin finds its first and second port in
+  // a few gate levels
+  typedef struct packed {
+    logic [NumPorts-1:0] one;
+    logic [NumPorts-1:0] two;
+  } prefix_t;
+
+  function automatic prefix_t prefix_count(logic [NumPorts-1:0] ports);
+    prefix_t count;
+
+    count.one = ports;
+    count.two = '0;
+    for (int unsigned span = 1; span < NumPorts; span = span * 2) begin
+      count.two = count.two | (count.two << span) | (count.one & (count.one << span));
+      count.one = count.one | (count.one << span);
+    end
+    return count;
+  endfunction
+
+  function automatic logic [NumPorts-1:0] first_of(logic [NumPorts-1:0] ports,
+                                                   logic [NumPorts-1:0] at_or_below);
+    return ports & ~(at_or_below << 1);
+  endfunction
+
+  function automatic logic [NumPorts-1:0] second_of(logic [NumPorts-1:0] ports, prefix_t count);
+    return ports & (count.one << 1) & ~(count.two << 1);
+  endfunction
+
   function automatic logic pair_of(logic [L2AddrW-1:0] addr);
     return (Cfg.sets_per_bank > 1) ? addr[PairBit] : 1'b0;
   endfunction
@@ -184,8 +213,14 @@ module sau_l2_ingress
     endfunction
 
     // A push goes to the head when the head is empty or leaves with nothing
-    // behind it.
-    assign ring_pop  = pop[p] && (ring_count_q != '0);
+    // behind it. Both next counts are formed ahead of the late pop.
+    logic [RingCountW-1:0] ring_count_stay;
+    logic [RingCountW-1:0] ring_count_popped;
+
+    assign ring_count_stay = ring_count_q + RingCountW'(push && head_valid_q);
+    assign ring_count_popped = (ring_count_q != '0) ? ring_count_q + RingCountW'(push) - 1'b1 : '0;
+
+    assign ring_pop = pop[p] && (ring_count_q != '0);
     assign ring_push = push && head_valid_q && !(pop[p] && (ring_count_q == '0));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,7 +247,7 @@ module sau_l2_ingress
           ring_epoch_q[write_ptr_q] <= drain_epoch_i[p];
           write_ptr_q               <= next_ptr(write_ptr_q);
         end
-        ring_count_q <= ring_count_q + RingCountW'(ring_push) - RingCountW'(ring_pop);
+        ring_count_q <= pop[p] ? ring_count_popped : ring_count_stay;
       end
     end
 
@@ -356,6 +391,7 @@ module sau_l2_ingress
     logic [  NumEpochs-1:0][ FlightW-1:0] flight_q;
     logic [ResetEpochW-1:0]               epoch_d;
     logic [  NumEpochs-1:0][ FlightW-1:0] flight_d;
+    logic [  NumEpochs-1:0][ FlightW-1:0] flight_done;
     logic [  NumEpochs-1:0][DoneSumW-1:0] done_count;
 
     assign epoch_d = epoch_q + ResetEpochW'(in_reset[p] && !reset_seen_q);
@@ -369,6 +405,7 @@ module sau_l2_ingress
         end
         flight_d[e] = flight_q[e] + FlightW'(pop[p] && (epoch_q == ResetEpochW'(e)))
                     - FlightW'(done_count[e]);
+        flight_done[e] = flight_q[e] - FlightW'(done_count[e]);
       end
     end
 
@@ -393,15 +430,16 @@ module sau_l2_ingress
     // of the epoch that the next port reset would enter, and then gated by
     // the port reset level.
     logic                   ready_q;
-    logic [QueueCountW-1:0] count_d;
+    logic [QueueCountW-1:0] count_stay;
     logic                   room_d;
     logic                   epoch_free_d;
 
-    assign count_d = in_reset[p] ? '0
-                   : QueueCountW'(head_valid_d) + QueueCountW'(ring_count_q)
-                     + QueueCountW'(ring_push) - QueueCountW'(ring_pop);
-    assign room_d = count_d < QueueCountW'(Depth);
-    assign epoch_free_d = flight_d[epoch_d+1'b1] == '0;
+    // A pop frees exactly one entry, and the epoch after the next one never
+    // gains an admission in this cycle, so neither compare waits for the pop.
+    assign count_stay   = QueueCountW'(head_valid_q) + QueueCountW'(ring_count_q) + QueueCountW'(push);
+    assign room_d       = in_reset[p] || (pop[p] ? (count_stay <= QueueCountW'(Depth))
+                                                 : (count_stay < QueueCountW'(Depth)));
+    assign epoch_free_d = flight_done[epoch_d+1'b1] == '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -445,40 +483,57 @@ module sau_l2_ingress
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     // Round robin from the port after the last one admitted. All ones and
     // all zeros both start the search at port 0.
-    logic [NumPorts-1:0] mask_q;
-    logic [NumPorts-1:0] masked;
-    logic [NumPorts-1:0] masked_more;
-    logic [NumPorts-1:0] rest;
-    logic [NumPorts-1:0] winner;
-    logic [NumPorts-1:0] runner_up;
-    logic                winner_reset;
-    logic                runner_up_reset;
+    logic    [NumPorts-1:0] mask_q;
+    logic    [NumPorts-1:0] masked;
+    logic    [NumPorts-1:0] rest;
+    prefix_t                masked_count;
+    logic    [NumPorts-1:0] rest_count;
+    prefix_t                request_count;
+    logic    [NumPorts-1:0] winner;
+    logic    [NumPorts-1:0] runner_up;
+    logic    [NumPorts-1:0] winner_above;
+    logic    [NumPorts-1:0] runner_up_above;
+    logic                   winner_reset;
+    logic                   runner_up_reset;
 
     assign masked = request[b] & mask_q;
-    assign masked_more = masked & (masked - 1'b1);
-    assign rest = request[b] & ~mask_q;
+    assign rest   = request[b] & ~mask_q;
 
-    assign winner = (masked != '0) ? lowest(masked) : lowest(request[b]);
-    assign runner_up = (masked_more != '0) ? lowest(
-        masked_more
-    ) : (masked != '0) ? lowest(
-        rest
-    ) : lowest(
-        request[b] & (request[b] - 1'b1)
-    );
+    always_comb begin
+      masked_count  = prefix_count(masked);
+      rest_count    = prefix_count(rest).one;
+      request_count = prefix_count(request[b]);
 
-    assign winner_reset = (winner & in_reset) != '0;
+      if (masked_count.one[NumPorts-1]) begin
+        winner = first_of(masked, masked_count.one);
+      end else begin
+        winner = first_of(request[b], request_count.one);
+      end
+
+      if (masked_count.two[NumPorts-1]) begin
+        runner_up = second_of(masked, masked_count);
+      end else if (masked_count.one[NumPorts-1]) begin
+        runner_up = first_of(rest, rest_count);
+      end else begin
+        runner_up = second_of(request[b], request_count);
+      end
+
+      winner_above    = prefix_count(winner).one << 1;
+      runner_up_above = prefix_count(runner_up).one << 1;
+    end
+
+    assign winner_reset    = (winner & in_reset) != '0;
     assign runner_up_reset = (runner_up & in_reset) != '0;
-    assign grant[b] = !winner_reset ? winner : runner_up_reset ? '0 : runner_up;
+    assign grant[b]        = !winner_reset ? winner : runner_up_reset ? '0 : runner_up;
 
-    assign new_valid_o[b] = grant[b] != '0;
-    assign admit[b] = new_valid_o[b] && new_accept_i[b];
+    assign new_valid_o[b]  = grant[b] != '0;
+    assign admit[b]        = new_valid_o[b] && new_accept_i[b];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         mask_q <= '1;
       end else if (admit[b]) begin
-        mask_q <= ~(grant[b] | (grant[b] - 1'b1));
+        mask_q <= winner_reset ? runner_up_above : winner_above;
       end
     end
 
