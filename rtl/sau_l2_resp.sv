@@ -197,8 +197,13 @@ module sau_l2_resp
     assign flushed = in_reset_i[p] ? count_q : '0;
 
     assign count_d = in_reset_i[p] ? '0 : count_q + LevelW'(entered) - LevelW'(beat_taken);
-    assign free_d = SumW'(free_q) + SumW'(beat_taken) + SumW'(dropped) + SumW'(flushed)
-                  - SumW'(reserved);
+    // The reservation arrives late from the ingress arbiters, so it only
+    // picks one of three sums.
+    logic [SumW-1:0] free_back;
+
+    assign free_back = SumW'(free_q) + SumW'(beat_taken) + SumW'(dropped) + SumW'(flushed);
+    assign free_d = !reserve_i[p] ? free_back
+                  : reserve_line_i[p] ? free_back - SumW'(LineBeats) : free_back - SumW'(1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
