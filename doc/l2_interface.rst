@@ -359,7 +359,8 @@ The decision stage takes the first outcome below that applies.
 4. A request whose line is held by a working tracker parks on that tracker.
 5. A hit is served by the rules of section 4.2.
 6. A miss picks a victim way of its set (section 6.6). It parks on the free
-   trackers when no way can be picked, when it needs two trackers and fewer
+   trackers when no way can be picked (at the full size this meets every
+   tracker busy, because each reserved way holds a tracker), when it needs two trackers and fewer
    are free, or when its victim is dirty and no write-back buffer is free.
    Otherwise it takes a fill tracker, and another for a valid victim, and
    parks on its fill tracker.
@@ -520,7 +521,9 @@ earlier than ``t + 1``. With nothing outstanding it is therefore high in
 
 Nothing is acknowledged while the request is low. A drain whose request
 falls before its acknowledgment is abandoned, and the next rise waits for
-both counts. The L2 pairs with the synchronization unit's cluster build,
+both counts. The epoch it enters is the abandoned drain's old epoch, so the
+stores handed over after that rise are waited for too, and under a stream of
+stores that never pauses such a drain is not acknowledged. The L2 pairs with the synchronization unit's cluster build,
 whose 20 drain pairs are its ports.
 
 9 Memory port
@@ -658,7 +661,8 @@ its response code. Every error adds one to ``ERR_COUNT``.
 
 The block reset clears all control state. Every line is invalid afterwards,
 so dirty data are lost. The AXI interconnect is reset with the block. No
-port accepts a request while ``rst_ni`` is low.
+port accepts a request while ``rst_ni`` is low, and ``req_ready_o`` rises in
+the second cycle after ``rst_ni`` rises.
 
 11.2 Port reset
 ---------------
