@@ -233,6 +233,15 @@ taken. Global placement alone took 23 minutes on 4 threads, while the
 full-size cluster was being checked, and the cell area grew from
 43,321 µm² to 53,769 µm² in placement repair, half the core.
 
+After clock tree synthesis (latency 413 ps to 421 ps) setup repair stood at
+−294.7 ps over 3,388 endpoints, nearly all of them virtual-port requests
+(``port_req_o``) against the output budget of 30 % of the period. In the
+fabric build these outputs feed the core's port queues, and ``make synth``
+times the whole build with +3.9 ps to spare against the period less 100 ps,
+so the budget is far above what the core takes. The output budget of the
+core-facing ports must be set from the core's own input paths before the
+layout can close.
+
 5.3 Layout size
 ---------------
 
@@ -326,8 +335,9 @@ The full-size cluster and the fabric interface get no gate-level run.
 7 Known issues
 ==============
 
-The misses below remain after two layout runs of the full-size cluster.
-Each is listed with its best figure and its reason.
+The misses below remain. The first two are those of the full-size cluster
+after two layout runs, and the last is that of the fabric interface after
+one. Each is listed with its best figure and its reason.
 
 =========================  ==================  ===============================
 Miss                       Best figure         Reason
@@ -339,6 +349,10 @@ Hold at BC, one endpoint   −0.19 ps            42 ps of clock skew between the
 Max slew, full size        28 pins, at most    hold and setup repair after
                            330.8 ps of 320 ps  the last slew repair, and
                                                routing detours
+Fabric interface setup     −294.7 ps after     the 30 % output budget of the
+                           clock tree          core-facing ports, above what
+                           synthesis, run      the core's port queues take
+                           unfinished
 =========================  ==================  ===============================
 
 The fabric build's core is not laid out at the fabric size (section 1), and
