@@ -235,12 +235,14 @@ full-size cluster was being checked, and the cell area grew from
 
 After clock tree synthesis (latency 413 ps to 421 ps) setup repair stood at
 −294.7 ps over 3,388 endpoints, nearly all of them virtual-port requests
-(``port_req_o``) against the output budget of 30 % of the period. In the
-fabric build these outputs feed the core's port queues, and ``make synth``
-times the whole build with +3.9 ps to spare against the period less 100 ps,
-so the budget is far above what the core takes. The output budget of the
-core-facing ports must be set from the core's own input paths before the
-layout can close.
+(``port_req_o``) against the output budget of 30 % of the period. These
+outputs come from the table reads without a register, and the budget is
+counted from the clock at the port, so the clock latency at the launching
+registers is lost as well. In the fabric build the same paths end in the
+core's port queues, and ``make synth`` times the whole build with +3.9 ps to
+spare against the period less 100 ps. The output budget of the core-facing
+ports must be set from the core's own input paths before the layout can
+close.
 
 5.3 Layout size
 ---------------
