@@ -366,6 +366,7 @@ class l2_env;
     longint unsigned hits = 0;
     longint unsigned fills = 0;
     longint unsigned invalidations = 0;
+    longint unsigned dropped = 0;
     longint unsigned acks = 0;
     longint unsigned abandons = 0;
     foreach (ports[p]) begin
@@ -374,11 +375,13 @@ class l2_env;
       hits += ports[p].l1_hits;
       fills += ports[p].fills;
       invalidations += ports[p].invalidations;
+      dropped += ports[p].dropped_fills;
       acks += drains[p].acks;
       abandons += drains[p].abandons;
     end
     $display("cycle %0d: %0d requests, %0d answered, %0d L1 fills, %0d L1 hits checked, %0d invalidations",
              cycle, issued, answered, fills, hits, invalidations);
+    $display("L1: %0d fills dropped after a write to the pending line", dropped);
     $display("memory port: %0d reads, %0d writes, %0d bus errors; drains: %0d acknowledged, %0d abandoned",
              axi.ar_count.sum(), axi.aw_count.sum(), axi.error_count, acks, abandons);
     $display("model: %0d values checked, %0d bytes, %0d atomics chained", model.checked_reads,

@@ -14,6 +14,7 @@ class l1_line;
   l1_state_e  state;
   line_data_t data;
   l2_item     fill;
+  bit         written;
 
 endclass
 
@@ -77,6 +78,8 @@ class l2_port;
   longint unsigned fills;
   longint unsigned invalidations;
   longint unsigned stalls;
+  longint unsigned pending_writes;
+  longint unsigned dropped_fills;
 
   function new(int unsigned id, l2_shared sh);
     this.id      = id;
@@ -201,6 +204,10 @@ class l2_port;
         for (int b = 0; b < 64; b++) begin
           if (bytes[b]) l1[item.line()].data[8*b+:8] = placed[8*b+:8];
         end
+      end else if (item.op == 5'(L2_WRITE) && l1.exists(item.line()) &&
+                   l1[item.line()].state == L1_PENDING) begin
+        l1[item.line()].written = 1;
+        pending_writes++;
       end
     end
   endfunction
@@ -312,9 +319,14 @@ class l2_port;
     end
 
     // Fill of a pending L1 line
+    // The fill of a line written while pending is older than that write.
+    // It answers the load and the line stays invalid.
     if (item.l1_fill && l1.exists(item.line()) && l1[item.line()].fill == item) begin
       if (failed) begin
         l1.delete(item.line());
+      end else if (l1[item.line()].written) begin
+        l1.delete(item.line());
+        dropped_fills++;
       end else begin
         l1[item.line()].state = L1_VALID;
         l1[item.line()].data  = item.rdata;
