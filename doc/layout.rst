@@ -233,8 +233,8 @@ taken. Global placement alone took 23 minutes on 4 threads, while the
 full-size cluster was being checked, and the cell area grew from
 43,321 µm² to 53,769 µm² in placement repair, half the core.
 
-After clock tree synthesis (latency 413 ps to 421 ps) setup repair stood at
-−294.7 ps over 3,388 endpoints, nearly all of them virtual-port requests
+After clock tree synthesis (latency 413 ps to 421 ps) setup repair ended at
+−219.6 ps over 2,300 endpoints, nearly all of them virtual-port requests
 (``port_req_o``) against the output budget of 30 % of the period. These
 outputs come from the table reads without a register, and the budget is
 counted from the clock at the port, so the clock latency at the launching
@@ -351,7 +351,7 @@ Hold at BC, one endpoint   −0.19 ps            42 ps of clock skew between the
 Max slew, full size        28 pins, at most    hold and setup repair after
                            330.8 ps of 320 ps  the last slew repair, and
                                                routing detours
-Fabric interface setup     −294.7 ps after     the 30 % output budget of the
+Fabric interface setup     −219.6 ps after     the 30 % output budget of the
                            clock tree          core-facing ports, above what
                            synthesis, run      the core's port queues take
                            unfinished
