@@ -234,7 +234,7 @@ full-size cluster was being checked, and the cell area grew from
 43,321 µm² to 53,769 µm² in placement repair, half the core.
 
 After clock tree synthesis (latency 413 ps to 421 ps) setup repair ended at
-−219.6 ps over 2,300 endpoints, nearly all of them virtual-port requests
+−219.6 ps over 2,300 endpoints, the worst of them virtual-port requests
 (``port_req_o``) against the output budget of 30 % of the period. These
 outputs come from the table reads without a register, and the budget is
 counted from the clock at the port, so the clock latency at the launching
