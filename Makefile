@@ -9,7 +9,6 @@ SHELL := /bin/bash
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
-include tools/pnr_dispatch.mk
 
 BUILD        ?= build
 VERILATOR    ?= verilator
