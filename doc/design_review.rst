@@ -319,9 +319,11 @@ unless it names the queue's unit testbench.
 The shared L2's plan was reviewed in the same way, by a reviewer who had no
 part in it and who read the requirements, the plan and the synchronization
 unit's drain and requester-reset sections. Every finding below was settled
-in the shared L2 interface specification. A test named here is a top-level
-test of the L2 testbench (``make test``) unless it names the bank's unit
-testbench or a protocol model (``make model``).
+in the shared L2 interface specification. The Murphi models of the messages
+and of the bank pipeline (``make model``), run before the tag pipeline and
+trackers were written, added the cases marked LP. A test named here is a
+top-level test of the L2 testbench (``make test``) unless it names the
+bank's unit testbench or a protocol model.
 
 .. list-table::
    :header-rows: 1
@@ -428,3 +430,23 @@ testbench or a protocol model (``make model``).
      - The L2 pairs with the cluster build. The fabric build's sources 20 to
        31 are acknowledged elsewhere in the SoC.
      - not testable at the L2's ports; stated in the specification
+   * - LP-1
+     - A core misses on a line and sends ``READ_LINE``, then writes the line
+       with ``keep`` clear while it is pending. The fill carries the value
+       from before the write, the line becomes valid, and a read hits a
+       value older than the core's own write until the write's invalidation
+       arrives.
+     - serious
+     - A write to a pending line marks it, and the fill of a marked line
+       answers the read that missed and leaves the line invalid (L1 rule 2).
+     - ``l2_model_pending_write``; message model
+   * - LP-2
+     - A request is decided in the cycle in which the tracker it parks on
+       has its work done, or parks on the free trackers in the cycle in
+       which a tracker ends. The wake-up has passed, so it is never
+       re-admitted and its port stops.
+     - serious
+     - An entry that parks on a tracker whose work is already done, or on the
+       free trackers in a cycle in which a tracker ends, is ready at once.
+     - ``l2_model_late_parker``, ``l2_model_park_at_end``; bank unit test;
+       pipeline model
