@@ -681,6 +681,10 @@ module sau_l2_tag
     new_sharers            = sharers;
 
     decide                 = '0;
+    decide.take[0].line    = s3_q.line;
+    decide.take[0].set     = s3_q.set;
+    decide.take[1].line    = make_line(tags[victim_way], s3_q.set);
+    decide.take[1].set     = s3_q.set;
     walk_result            = '0;
     events                 = '0;
     invalidated            = '0;
@@ -748,8 +752,6 @@ module sau_l2_tag
             decide.take[0].kind      = L2_TRK_CLEAN;
             decide.take[0].walk      = 1'b1;
             decide.take[0].writeback = 1'b1;
-            decide.take[0].line      = s3_q.line;
-            decide.take[0].set       = s3_q.set;
             decide.take[0].way       = walk_way;
             new_dirty[walk_way]      = 1'b0;
             walk_result.writeback    = 1'b1;
@@ -770,8 +772,6 @@ module sau_l2_tag
           decide.take[0].walk      = 1'b1;
           decide.take[0].writeback = dirty_ways[walk_way];
           decide.take[0].sharers   = sharers[walk_way];
-          decide.take[0].line      = s3_q.line;
-          decide.take[0].set       = s3_q.set;
           decide.take[0].way       = walk_way;
           new_valid[walk_way]      = 1'b0;
           new_dirty[walk_way]      = 1'b0;
@@ -830,8 +830,6 @@ module sau_l2_tag
         decide.take[0].tracker   = first_free;
         decide.take[0].kind      = L2_TRK_INV;
         decide.take[0].sharers   = to_invalidate;
-        decide.take[0].line      = s3_q.line;
-        decide.take[0].set       = s3_q.set;
         decide.take[0].way       = hit_way;
         new_sharers[hit_way]     = kept_sharers;
         invalidated              = to_invalidate;
@@ -855,16 +853,12 @@ module sau_l2_tag
       decide.take[0].valid     = 1'b1;
       decide.take[0].tracker   = first_free;
       decide.take[0].kind      = L2_TRK_FILL;
-      decide.take[0].line      = s3_q.line;
-      decide.take[0].set       = s3_q.set;
       decide.take[0].way       = victim_way;
       decide.take[1].valid     = victim_work;
       decide.take[1].tracker   = second_free;
       decide.take[1].kind      = L2_TRK_EVICT;
       decide.take[1].writeback = victim_dirty;
       decide.take[1].sharers   = victim_sharers;
-      decide.take[1].line      = make_line(tags[victim_way], s3_q.set);
-      decide.take[1].set       = s3_q.set;
       decide.take[1].way       = victim_way;
       new_valid[victim_way]    = 1'b0;
       new_dirty[victim_way]    = 1'b0;

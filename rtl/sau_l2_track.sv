@@ -342,13 +342,43 @@ module sau_l2_track
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned take = 0; take < 2; take++) begin
-      if (decide_i.take[take].valid) begin
-        trk_line_q[decide_i.take[take].tracker] <= decide_i.take[take].line;
-        trk_set_q[decide_i.take[take].tracker]  <= decide_i.take[take].set;
-        trk_way_q[decide_i.take[take].tracker]  <= decide_i.take[take].way;
+  // Free trackers, found as the decision finds them
+  logic                first_free_valid;
+  logic                second_free_valid;
+  logic [TrackerW-1:0] first_free;
+  logic [TrackerW-1:0] second_free;
+
+  always_comb begin
+    first_free_valid  = 1'b0;
+    second_free_valid = 1'b0;
+    first_free        = '0;
+    second_free       = '0;
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      if (!trk_valid_q[tracker]) begin
+        if (!first_free_valid) begin
+          first_free_valid = 1'b1;
+          first_free       = TrackerW'(tracker);
+        end else if (!second_free_valid) begin
+          second_free_valid = 1'b1;
+          second_free       = TrackerW'(tracker);
+        end
       end
+    end
+  end
+
+  // The first two free trackers load the fields of both takes every cycle,
+  // taken or not, to keep the late outcome off this wide enable. A free
+  // tracker's fields are never read, and the decision only takes these two.
+  always_ff @(posedge clk_i) begin
+    if (first_free_valid) begin
+      trk_line_q[first_free] <= decide_i.take[0].line;
+      trk_set_q[first_free]  <= decide_i.take[0].set;
+      trk_way_q[first_free]  <= decide_i.take[0].way;
+    end
+    if (second_free_valid) begin
+      trk_line_q[second_free] <= decide_i.take[1].line;
+      trk_set_q[second_free]  <= decide_i.take[1].set;
+      trk_way_q[second_free]  <= decide_i.take[1].way;
     end
   end
 
@@ -564,6 +594,18 @@ module sau_l2_track
       decide_i.take[take].valid |-> !trk_valid_q[decide_i.take[take].tracker])
     else $error("bank %0d: tracker %0d taken while busy", Bank, decide_i.take[take].tracker);
   end
+
+  a_take_first_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decide_i.take[0].valid |-> first_free_valid && (decide_i.take[0].tracker == first_free))
+  else $error("bank %0d: first take of tracker %0d not the first free", Bank,
+              decide_i.take[0].tracker);
+
+  a_take_second_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decide_i.take[1].valid |-> second_free_valid && (decide_i.take[1].tracker == second_free))
+  else $error("bank %0d: second take of tracker %0d not the second free", Bank,
+              decide_i.take[1].tracker);
 
   a_beat_for_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
