@@ -5,7 +5,8 @@
 
 # Units whose own tests pass; their rows of the table run in CI
 MUTANT_UNITS ?= mem_lane ingress doorbell lock_bank waiter drain resp fairness regs fabric_if \
-                dsp_ingress dsp_queue dsp_launch dsp_resp dsp_monitor dsp_regs
+                dsp_ingress dsp_queue dsp_launch dsp_resp dsp_monitor dsp_regs \
+                l2_tag l2_track l2_data l2_drain l2_axi l2_maint l2_regs
 
 # One table per block: the synchronization unit's, the job dispatcher's and
 # the shared L2's
@@ -67,7 +68,9 @@ MUTANT_RUN = case $$test in \
 #        pulls from two places behind it
 #   D29  register block at the full configuration, where the counter's
 #        accelerator field cannot reach num_acc
-MUTANT_EQUIV  := M20:sau_drain D08:sau_dispatch_queue D29:sau_dispatch_regs
+#   L22  L2 drain unit at the full configuration, whose 20 ports stay below
+#        the 32 that the port field holds
+MUTANT_EQUIV  := M20:sau_drain D08:sau_dispatch_queue D29:sau_dispatch_regs L22:sau_l2_drain
 MUTANT_PROOF  := dv/mutants/equiv/mutant_equiv.tcl
 mutant_module  = $(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_EQUIV)))
 
