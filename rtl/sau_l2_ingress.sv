@@ -391,11 +391,14 @@ module sau_l2_ingress
     logic [  NumEpochs-1:0][ FlightW-1:0] flight_q;
     logic [ResetEpochW-1:0]               epoch_d;
     logic [  NumEpochs-1:0][ FlightW-1:0] flight_d;
-    logic [  NumEpochs-1:0][ FlightW-1:0] flight_done;
     logic [  NumEpochs-1:0][DoneSumW-1:0] done_count;
+    logic                                 admit_q;
+    logic [ResetEpochW-1:0]               admit_epoch_q;
 
     assign epoch_d = epoch_q + ResetEpochW'(in_reset[p] && !reset_seen_q);
 
+    // An admission is counted one cycle after its pop, to keep the late pop
+    // off the counters. The next count, which ready reads, includes it.
     always_comb begin
       for (int unsigned e = 0; e < NumEpochs; e++) begin
         done_count[e] = '0;
@@ -403,21 +406,24 @@ module sau_l2_ingress
           done_count[e] += DoneSumW'(done_i[b].valid && (done_i[b].port == PortW'(p))
                                      && (done_i[b].reset_epoch == ResetEpochW'(e)));
         end
-        flight_d[e] = flight_q[e] + FlightW'(pop[p] && (epoch_q == ResetEpochW'(e)))
+        flight_d[e] = flight_q[e] + FlightW'(admit_q && (admit_epoch_q == ResetEpochW'(e)))
                     - FlightW'(done_count[e]);
-        flight_done[e] = flight_q[e] - FlightW'(done_count[e]);
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        reset_seen_q <= 1'b0;
-        epoch_q      <= '0;
-        flight_q     <= '0;
+        reset_seen_q  <= 1'b0;
+        epoch_q       <= '0;
+        flight_q      <= '0;
+        admit_q       <= 1'b0;
+        admit_epoch_q <= '0;
       end else begin
-        reset_seen_q <= in_reset[p];
-        epoch_q      <= epoch_d;
-        flight_q     <= flight_d;
+        reset_seen_q  <= in_reset[p];
+        epoch_q       <= epoch_d;
+        flight_q      <= flight_d;
+        admit_q       <= pop[p];
+        admit_epoch_q <= epoch_q;
       end
     end
 
@@ -439,7 +445,7 @@ module sau_l2_ingress
     assign count_stay   = QueueCountW'(head_valid_q) + QueueCountW'(ring_count_q) + QueueCountW'(push);
     assign room_d       = in_reset[p] || (pop[p] ? (count_stay <= QueueCountW'(Depth))
                                                  : (count_stay < QueueCountW'(Depth)));
-    assign epoch_free_d = flight_done[epoch_d+1'b1] == '0;
+    assign epoch_free_d = flight_d[epoch_d+1'b1] == '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -602,7 +608,8 @@ module sau_l2_ingress
     end
 
     for (genvar e = 0; e < NumEpochs; e++) begin : g_epoch
-      assign flight_low[e] = 32'(g_port[p].flight_q[e]) + 32'(pop[p] && g_port[p].epoch_q == e)
+      assign flight_low[e] = 32'(g_port[p].flight_q[e]) +
+                             32'(g_port[p].admit_q && g_port[p].admit_epoch_q == e)
                            < 32'(g_port[p].done_count[e]);
     end
 
