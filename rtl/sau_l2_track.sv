@@ -273,6 +273,30 @@ module sau_l2_track
     any_end = |trk_end;
   end
 
+  // Free trackers, found as the decision finds them
+  logic                first_free_valid;
+  logic                second_free_valid;
+  logic [TrackerW-1:0] first_free;
+  logic [TrackerW-1:0] second_free;
+
+  always_comb begin
+    first_free_valid  = 1'b0;
+    second_free_valid = 1'b0;
+    first_free        = '0;
+    second_free       = '0;
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      if (!trk_valid_q[tracker]) begin
+        if (!first_free_valid) begin
+          first_free_valid = 1'b1;
+          first_free       = TrackerW'(tracker);
+        end else if (!second_free_valid) begin
+          second_free_valid = 1'b1;
+          second_free       = TrackerW'(tracker);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trk_valid_q    <= '0;
@@ -315,17 +339,33 @@ module sau_l2_track
       for (int unsigned take = 0; take < 2; take++) begin
         if (decide_i.take[take].valid) begin
           trk_valid_q[decide_i.take[take].tracker]    <= 1'b1;
-          trk_kind_q[decide_i.take[take].tracker]     <= decide_i.take[take].kind;
-          trk_walk_q[decide_i.take[take].tracker]     <= decide_i.take[take].walk;
           trk_read_q[decide_i.take[take].tracker]     <= decide_i.take[take].kind == L2_TRK_FILL;
-          trk_beats_q[decide_i.take[take].tracker]    <= '0;
-          trk_error_q[decide_i.take[take].tracker]    <= 1'b0;
-          trk_admitted_q[decide_i.take[take].tracker] <= 1'b0;
-          trk_fresh_q[decide_i.take[take].tracker]    <= 1'b1;
-          trk_pending_q[decide_i.take[take].tracker]  <= decide_i.take[take].sharers;
-          trk_sent_q[decide_i.take[take].tracker]     <= '0;
-          trk_wb_q[decide_i.take[take].tracker]       <= decide_i.take[take].writeback;
         end
+      end
+
+      // The other fields of a take are loaded into the first two free
+      // trackers every cycle, like the allocation fields below
+      if (first_free_valid) begin
+        trk_kind_q[first_free]     <= decide_i.take[0].kind;
+        trk_walk_q[first_free]     <= decide_i.take[0].walk;
+        trk_beats_q[first_free]    <= '0;
+        trk_error_q[first_free]    <= 1'b0;
+        trk_admitted_q[first_free] <= 1'b0;
+        trk_fresh_q[first_free]    <= 1'b1;
+        trk_pending_q[first_free]  <= decide_i.take[0].sharers;
+        trk_sent_q[first_free]     <= '0;
+        trk_wb_q[first_free]       <= decide_i.take[0].writeback;
+      end
+      if (second_free_valid) begin
+        trk_kind_q[second_free]     <= decide_i.take[1].kind;
+        trk_walk_q[second_free]     <= decide_i.take[1].walk;
+        trk_beats_q[second_free]    <= '0;
+        trk_error_q[second_free]    <= 1'b0;
+        trk_admitted_q[second_free] <= 1'b0;
+        trk_fresh_q[second_free]    <= 1'b1;
+        trk_pending_q[second_free]  <= decide_i.take[1].sharers;
+        trk_sent_q[second_free]     <= '0;
+        trk_wb_q[second_free]       <= decide_i.take[1].writeback;
       end
 
       // Ages of the trackers taken in the cycle before. A fill cannot be
@@ -337,30 +377,6 @@ module sau_l2_track
             trk_older_q[other][aged_tracker_q[take]] <= trk_valid_q[other] && !trk_end[other];
             trk_older_q[aged_tracker_q[take]][other] <= 1'b0;
           end
-        end
-      end
-    end
-  end
-
-  // Free trackers, found as the decision finds them
-  logic                first_free_valid;
-  logic                second_free_valid;
-  logic [TrackerW-1:0] first_free;
-  logic [TrackerW-1:0] second_free;
-
-  always_comb begin
-    first_free_valid  = 1'b0;
-    second_free_valid = 1'b0;
-    first_free        = '0;
-    second_free       = '0;
-    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      if (!trk_valid_q[tracker]) begin
-        if (!first_free_valid) begin
-          first_free_valid = 1'b1;
-          first_free       = TrackerW'(tracker);
-        end else if (!second_free_valid) begin
-          second_free_valid = 1'b1;
-          second_free       = TrackerW'(tracker);
         end
       end
     end
