@@ -513,12 +513,14 @@ module sau_l2_tag
         excluded |= way_bit(trk_view_i[tracker].way);
       end
     end
+    // Every take is in the set of the decision before, so the compare
+    // stage's same-set flag stands in for the set compare
     for (int unsigned take = 0; take < 2; take++) begin
       if (decided_take_q[take].valid && (decided_take_q[take].line == s3_q.line)) begin
         line_trackers[decided_take_q[take].tracker] = 1'b1;
       end
       if (decided_take_q[take].valid && (decided_take_q[take].kind != L2_TRK_EVICT) &&
-          (decided_take_q[take].set == s3_q.set)) begin
+          s3_same_set_q) begin
         excluded |= way_bit(decided_take_q[take].way);
       end
     end
