@@ -273,7 +273,7 @@ response, every L1 read hit and the memory port in every run.
 | Message model and pipeline model, five runs | no error | no error in any run, 598,149 to 2,545,649 states, 35 to 88 s each | `make model` |
 | Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | −298.4 ps (−198.4 ps against the bare period; known issues): trackers −298.4 ps, tag pipeline −237.5 ps, ingress −210.6 ps, responses −29.5 ps; the synthesizer's layout estimate meets the clock with 8 ps to spare | `make synth` |
 | Cells, full size | none given | 565,016 (135,293 µm²), 96,149 of them registers: responses 242,730, trackers 116,085, ingress 71,513, tag pipelines 66,608, data paths 39,347, memory port 20,669, registers 2,721, drain 2,018, walker 692, top-level glue 2,633 | `make synth` |
-| Planted test bugs caught, the L2's own table (dv/mutants/l2_mutants.tsv) | 30, at most 2 waived | of the 30 rows, 25 killed and L22 proved equivalent; L03, L04 and L20 survive, so the ingress and response rows stay out of `make mutants` (known issues); L31, drawn in place of L02 when L02's line went, is not yet run | `make mutants` |
+| Planted test bugs caught, the L2's own table (dv/mutants/l2_mutants.tsv) | 30, at most 2 waived | of the 30 rows, 26 killed and L22 proved equivalent; L03, L04 and L20 survive, so the ingress and response rows stay out of `make mutants` (known issues); L31 was drawn in place of L02 when L02's line went, and is killed | `make mutants` |
 
 ## Known issues
 
