@@ -91,9 +91,9 @@ each step are listed in tools/README.rst.
 | Starvation flag after the limit is exceeded | next cycle | next cycle | `make test` (`fairness_basic`, fairness unit test) |
 | Lock invariants at 4 requesters, 4 locks, 4-bit tickets | proved | proved unbounded (k-induction, k = 3) | `make formal` |
 | Planted test bugs caught | 30, at most 2 waived | 29 caught, 1 proved equivalent (M20) | `make mutants` |
-| Line coverage of rtl/, both blocks | 90 % | 99.96 % (2,559 of 2,560) | `make coverage` |
-| Branch coverage of rtl/, both blocks | 90 % | 99.9 % (1,118 of 1,119) | `make coverage` |
-| Functional cover points of the test plan, both blocks | all hit or excluded with a reason | 379 of 379 bins hit, 2 excluded | `make coverage` |
+| Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, and the RAM wrappers and L2 bank through their unit testbenches | 90 % | 99.8 % (3,410 of 3,418) | `make coverage` |
+| Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,435 of 1,440) | `make coverage` |
+| Functional cover points of the test plan, the synchronization unit and the job dispatcher | all hit or excluded with a reason | 379 of 379 bins hit, 2 excluded | `make coverage` |
 | Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +134.6 ps (+34.6 ps against the period less 100 ps of uncertainty; memory lane loop +81.4 ps, drain +40.8 ps) | `make synth` |
 | Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +103.9 ps (+3.9 ps against the period less 100 ps) | `make synth` |
 | Cells, full cluster build | none given | 539,286 (86,392 µm²) | `make synth` |
@@ -114,7 +114,7 @@ each step are listed in tools/README.rst.
 | Routed netlist against the RTL, full size | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins, in one check of 19 min 37 s and 8.5 GiB | `make pnr-full` |
 | Layout run time and peak memory, full size | within an hour and the machine's memory | 58 min 44 s and 8.7 GiB, 6 threads on shared cores | `make pnr-full` |
 | Fabric interface alone at full size | every net routed, no negative slack, equivalent to its RTL | 309,350 cells; setup repair after the clock tree ended at −219.6 ps over 2,300 endpoints; routing not finished, no equivalence check (known issues) | `make pnr-fabric` |
-| CI run on 8 cores, both blocks | about half an hour | 1,794 s (29.9 min), every step passing | `bash .ci/run` |
+| CI run on 8 cores, all three blocks | about half an hour | 1,698 s (28.3 min) on a clean clone, every step passing: lint 107 s, elab 13 s, test 1,556 s, coverage 8 s, formal 425 s, mutants 1,684 s, in three chains at once | `bash .ci/run` |
 
 Synthesis is run with 100 ps of setup uncertainty on the ideal clock, which
 stands in for the clock tree and keeps a margin. Slack against the bare
@@ -296,7 +296,7 @@ response, every L1 read hit and the memory port in every run.
 | Port minimum delays are counted from the clock at the port, while the clock reaches the registers about 480 ps later, so inputs miss hold by up to 325 ps before repair and the full-size cluster gets about 84,000 hold buffers | the constraints were left unchanged; easing them is for the architect |
 | The fabric interface laid out alone at full size misses setup by 219.6 ps after clock tree synthesis over 2,300 endpoints, its routing was not finished and its routed netlist was not checked for equivalence; the rest of the fabric build (the core at 32 ports) is not laid out | `port_req_o` is a combinational read of a 64-entry table, and the 30 % output budget is counted from the clock at the port, so the clock latency of about 417 ps is lost too; one attempt was made in the session's time |
 | Gate-level runs have no timing, and `make pnr` runs one cluster test on the netlist | the lock-invariant checker binds into the lock banks, which the flat netlist no longer has |
-| The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of rtl/ that `make coverage` reports as missed |
+| The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of the synchronization unit that `make coverage` reports as missed. The other misses, 7 lines and 4 branches, are in the L2 bank's data path (its response-kind function) and tag pipeline (two function returns), which only the bank's testbench reaches in the coverage runs |
 | Coverage exclusions name line numbers, and one of them (the ingress's `event_of` returns) stands for a miscount of the coverage build | the lock bank's release and cancel arms, which every such event reaches, are covered |
 | `pready_o` is high outside the access phase while no command write is pending | APB4 and the specification allow it, so no assertion restricts `pready_o` to the access phase |
 | The now-serving message check of the fabric top misses a duplicate message after a grant whose take response was already upgraded | that grant sends no message, so the check has no message to pair it with |
