@@ -294,7 +294,7 @@ response, every L1 read hit and the memory port in every run.
 | Worst hold slack of the full-size layout at BC is −0.19 ps at one endpoint, a register path from the register block to the fairness monitor (`class_map_q`) | the clock reaches the capturing register 42 ps late and detailed routing took the whole 20 ps hold margin; two attempts were made (the first, with the same settings but pins allowed at the macro edge, was stopped in global routing with an overflow of 16,594 tracks), and the register-file macro pins now keep +14.0 ps at BC |
 | The full-size layout has 28 pins over the platform's slew limit, the worst 330.8 ps against 320 ps | two attempts were made; slew and capacitance repair run with 20 % margins |
 | Port minimum delays are counted from the clock at the port, while the clock reaches the registers about 480 ps later, so inputs miss hold by up to 325 ps before repair and the full-size cluster gets about 84,000 hold buffers | the constraints were left unchanged; easing them is for the architect |
-| The fabric interface laid out alone at full size misses setup by 219.6 ps after clock tree synthesis over 2,300 endpoints, its routing was not finished and its routed netlist was not checked for equivalence; the rest of the fabric build (the core at 32 ports) is not laid out | `port_req_o` is a combinational read of a 64-entry table, and the 30 % output budget is counted from the clock at the port, so the clock latency of about 417 ps is lost too; one attempt was made in the session's time |
+| The fabric interface laid out alone at full size misses setup by 219.6 ps after clock tree synthesis over 2,300 endpoints, its routing was not finished and its routed netlist was not checked for equivalence; the rest of the fabric build (the core at 32 ports) is not laid out | `port_req_o` is a combinational read of a 64-entry table, and the 30 % output budget is counted from the clock at the port, so the clock latency of about 417 ps is lost too; one attempt was made |
 | Gate-level runs have no timing, and `make pnr` runs one cluster test on the netlist | the lock-invariant checker binds into the lock banks, which the flat netlist no longer has |
 | The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of the synchronization unit that `make coverage` reports as missed. The other misses, 7 lines and 4 branches, are in the L2 bank's data path (its response-kind function) and tag pipeline (two function returns), which only the bank's testbench reaches in the coverage runs |
 | Coverage exclusions name line numbers, and one of them (the ingress's `event_of` returns) stands for a miscount of the coverage build | the lock bank's release and cancel arms, which every such event reaches, are covered |
