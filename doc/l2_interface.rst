@@ -509,22 +509,31 @@ which ``drain_req_i[p]`` rose has been performed, answered with an error, or
 discarded by a port reset.
 
 Each port keeps two counts of its writes and atomics, one per drain epoch.
-A request takes the port's current epoch at its handshake. In the cycle
-``t`` in which ``drain_req_i[p]`` is first high the epoch flips, so a
-handshake in ``t`` counts in the new epoch, and the drain waits for the old
-epoch's count to reach zero. A request leaves its count in the cycle its
-response enters the output queue or is discarded, or in the cycle a port
-reset discards it from the port queue. The acknowledgment is high in the
-cycle after the one in which the awaited count is zero at its end, and no
-earlier than ``t + 1``. With nothing outstanding it is therefore high in
-``t + 1``.
+A request takes the port's current epoch at its handshake and leaves its
+count in the cycle its response enters the output queue or is discarded, or
+in the cycle a port reset discards it from the port queue. A drain flips the
+epoch in cycle ``f`` and then waits for the old epoch's count to reach zero.
+A handshake in ``f`` counts in the new epoch. The acknowledgment is high in
+the cycle after the one in which the old epoch's count is zero at its end,
+and no earlier than ``f + 1``.
+
+The flip cycle ``f`` is the first cycle from the rise ``t`` on in which the
+other epoch's count was zero at the end of the cycle before. That count is
+zero unless an earlier drain was abandoned, so normally ``f = t``, and with
+nothing outstanding the acknowledgment is high in ``t + 1``.
 
 Nothing is acknowledged while the request is low. A drain whose request
-falls before its acknowledgment is abandoned, and the next rise waits for
-both counts. The epoch it enters is the abandoned drain's old epoch, so the
-stores handed over after that rise are waited for too, and under a stream of
-stores that never pauses such a drain is not acknowledged. The L2 pairs with the synchronization unit's cluster build,
-whose 20 drain pairs are its ports.
+falls before its acknowledgment is abandoned. Its old epoch may still hold
+requests, and the next drain keeps the current epoch until they have left.
+No handshake joins that epoch meanwhile, so the wait is bounded under any
+stream of stores. The acknowledgment of a drain is therefore high no later
+than the cycle after both of the following have happened: every request of
+the abandoned drain's epoch has left its count, which sets ``f``, and every
+request handed over before ``f`` has left its count. A drain that is itself
+abandoned before ``f`` flips nothing.
+
+The L2 pairs with the synchronization unit's cluster build, whose 20 drain
+pairs are its ports.
 
 9 Memory port
 =============
@@ -675,10 +684,17 @@ first cycle of each reset, and a response from an older epoch is discarded,
 even when it comes after the reset has ended. Invalidations sent to a port
 in reset are gone at once. The port's drain handshake goes on.
 
+The epoch advances in the first cycle of a reset only when the port has
+handed over a request since it entered its current epoch. A reset of a port
+that handed over nothing leaves the epoch as it is, because no request of
+that epoch can be in flight.
+
 A port can accept a request in the first cycle after its reset ends. The
 one exception prevents an epoch from being reused while a request of it is
-in flight: a port leaves reset with ``req_ready_o`` low until no admitted
-request of the epoch that its next reset would enter is in flight.
+in flight: ``req_ready_o`` stays low until no admitted request of the epoch
+that its next reset would enter is in flight. Together the two rules ensure
+that a port never enters an epoch that holds a request in flight, whatever
+the number and spacing of its resets.
 
 12 Meetings
 ===========
@@ -701,7 +717,7 @@ Invalidation with the port's slot taken               waits in its tracker; inva
 Read two cycles behind a write of its macro pair      the read waits in arbitration (section 6.7)
 Fill, re-admission, walker and new request            priority in the order of section 6.2
 Two banks' reads or write-backs on AXI                round robin over the banks
-Drain rise and a write handshake in one cycle         the write counts in the new epoch
+Drain flip and a write handshake in one cycle         the write counts in the new epoch
 Port reset and a queued request                       the request is discarded and leaves its drain count
 Port reset and an admitted request                    performed; its response discarded
 Walker step and a held line or reserved way           the step is tried again later

@@ -69,6 +69,7 @@ Port                     Dir    Type                     Meaning
 ``new_req_o``            out    ``sau_l2_breq_t [B]``    bank candidate
 ``new_accept_i``         in     ``[B]``                  the bank admits a candidate this cycle; independent of ``new_valid_o``
 ``hazard_i``             in     ``sau_l2_hazard_t [B]``  data hazard: hold candidates of this pair at another line
+``hazard_next_i``        in     ``sau_l2_hazard_t [B]``  the data hazard that ``hazard_i`` carries in the next cycle
 ``done_i``               in     ``sau_l2_done_t [B]``    requests ended in each bank, for the epoch counts
 =======================  =====  =======================  =====================================================
 
@@ -89,6 +90,7 @@ Port                     Dir    Type                         Meaning
 ``new_req_i``            in     ``sau_l2_breq_t``            new request
 ``new_accept_o``         out    1                            no higher source takes this cycle and park credit is left
 ``hazard_o``             out    ``sau_l2_hazard_t``          the compare stage's request when it may write
+``hazard_next_o``        out    ``sau_l2_hazard_t``          the same of the tag-read stage, from its register
 ``bout_o``               out    ``sau_l2_bout_t``            data-out stage response
 ``done_o``               out    ``sau_l2_done_t``            data-out stage end of a request
 ``inv_o``                out    ``sau_l2_inv_t [P]``         invalidation offered to each core port

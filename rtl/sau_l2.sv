@@ -108,6 +108,7 @@ module sau_l2
   // Banks
   logic                [NumBanks-1:0]                       new_accept;
   sau_l2_hazard_t      [NumBanks-1:0]                       hazard;
+  sau_l2_hazard_t      [NumBanks-1:0]                       hazard_next;
   sau_l2_bout_t        [NumBanks-1:0]                       bout;
   sau_l2_done_t        [NumBanks-1:0]                       done;
   sau_l2_inv_t         [NumBanks-1:0][   NumPorts-1:0]      inv;
@@ -164,6 +165,7 @@ module sau_l2
     .new_req_o     (new_req),
     .new_accept_i  (new_accept),
     .hazard_i      (hazard),
+    .hazard_next_i (hazard_next),
     .done_i        (done)
   );
 
@@ -182,6 +184,7 @@ module sau_l2
       .new_req_i       (new_req[b]),
       .new_accept_o    (new_accept[b]),
       .hazard_o        (hazard[b]),
+      .hazard_next_o   (hazard_next[b]),
       .bout_o          (bout[b]),
       .done_o          (done[b]),
       .inv_o           (inv[b]),

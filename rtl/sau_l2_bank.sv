@@ -23,6 +23,7 @@ module sau_l2_bank
   input  sau_l2_breq_t   new_req_i,
   output logic           new_accept_o,
   output sau_l2_hazard_t hazard_o,
+  output sau_l2_hazard_t hazard_next_o,
 
   // Responses and ends
   output sau_l2_bout_t bout_o,
@@ -82,6 +83,7 @@ module sau_l2_bank
     .new_req_i     (new_req_i),
     .new_accept_o  (new_accept_o),
     .hazard_o      (hazard_o),
+    .hazard_next_o (hazard_next_o),
     .walk_i        (walk_i),
     .walk_ready_o  (walk_ready_o),
     .walk_result_o (walk_result_o),

@@ -44,6 +44,7 @@ module sau_l2_ingress
   output sau_l2_breq_t   [NumBanks-1:0] new_req_o,
   input  logic           [NumBanks-1:0] new_accept_i,
   input  sau_l2_hazard_t [NumBanks-1:0] hazard_i,
+  input  sau_l2_hazard_t [NumBanks-1:0] hazard_next_i,
   input  sau_l2_done_t   [NumBanks-1:0] done_i
 );
 

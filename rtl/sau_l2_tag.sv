@@ -22,6 +22,7 @@ module sau_l2_tag
   input  sau_l2_breq_t   new_req_i,
   output logic           new_accept_o,
   output sau_l2_hazard_t hazard_o,
+  output sau_l2_hazard_t hazard_next_o,
 
   // Maintenance walker
   input  sau_l2_walk_t        walk_i,
@@ -374,6 +375,7 @@ module sau_l2_tag
   logic        [ Trackers-1:0] s2_trk_line;
   logic        [ Trackers-1:0] s2_trk_set;
   logic        [  Entries-1:0] s2_entry_line;
+  logic                        s1_may_write;
   logic                        s2_may_write;
 
   // Tags as read, with the way that a younger fill writes in this cycle, so
@@ -435,6 +437,22 @@ module sau_l2_tag
   end
 
   assign hazard_o = hazard;
+
+  // The tag-read stage's hazard, which the compare stage carries next cycle
+  assign s1_may_write = s1_valid_q &&
+                        ((s1_q.source == SRC_FILL) ||
+                         (((s1_q.source == SRC_NEW) || (s1_q.source == SRC_READMIT)) &&
+                          (s1_q.req.status == L2_ST_OK) && !s1_q.bus_error &&
+                          l2_is_store(
+      s1_q.req.op
+  )));
+
+  always_comb begin
+    hazard_next_o       = '0;
+    hazard_next_o.valid = s1_may_write;
+    hazard_next_o.pair  = s1_q.set[0];
+    hazard_next_o.line  = s1_q.line;
+  end
 
   always_ff @(posedge clk_i) begin
     s3_q.source     <= s2_q.source;
