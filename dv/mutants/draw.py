@@ -36,18 +36,41 @@ CONTROL_WORDS = re.compile(
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|"
                   r"input|output|logic|typedef|assert|assume|cover|\$|end\b|"
                   r"begin\b|else\s*$|\)|\(|for\b|generate|genvar)")
-# Elaboration-time checks of the configuration stop the build when mutated
-ELABORATION_CHECK = re.compile(r"begin\s*:\s*g_bad")
+# Configuration checks at elaboration, named g_bad* or g_cfg* in every unit.
+# A fault there stops the build or changes nothing, so neither their
+# condition, which may take several lines, nor their body is drawn.
+ELABORATION_CHECK = re.compile(r"\bbegin\s*:\s*g_(bad|cfg)\w*")
+
+
+def configuration_checks(lines):
+    skipped = set()
+    for index, text in enumerate(lines):
+        if not ELABORATION_CHECK.search(text):
+            continue
+        start = index
+        while start > 0 and start > index - 6 and not re.match(r"\s*if\b", lines[start]):
+            start -= 1
+        indent = len(text) - len(text.lstrip())
+        stop = index + 1
+        while stop < len(lines):
+            body = lines[stop]
+            if body.strip().startswith("end") and len(body) - len(body.lstrip()) <= indent:
+                break
+            stop += 1
+        skipped.update(range(start, stop + 1))
+    return skipped
 
 
 def candidates(path):
     rows = []
     in_assert = False
-    for number, text in enumerate(path.read_text().splitlines(), 1):
+    lines = path.read_text().splitlines()
+    checks = configuration_checks(lines)
+    for number, text in enumerate(lines, 1):
         stripped = text.strip()
         if stripped == "// Assertions":
             in_assert = True
-        if in_assert or not stripped or SKIP.match(stripped) or ELABORATION_CHECK.search(stripped):
+        if in_assert or not stripped or SKIP.match(stripped) or number - 1 in checks:
             continue
         for pattern, repl in OPERATORS:
             code = stripped.split("//")[0]
