@@ -12,6 +12,7 @@ package sau_l2_env_pkg;
   `include "sau_l2_axi_agent.svh"
   `include "sau_l2_drain_apb.svh"
   `include "sau_l2_env.svh"
+  `include "sau_l2_coverage.svh"
   `include "sau_l2_test_base.svh"
   `include "sau_l2_tests_basic.svh"
   `include "sau_l2_tests_hazards.svh"
