@@ -615,3 +615,183 @@ Branches    99.9 % (1,118 of 1,119)     100 % (413 of 413)
 Every bin of the dispatcher's covergroups is hit (72 of 72, with one bin
 excluded). The line and branch left in ``rtl/`` is the frame carry of
 ``sau_timebase``, which is outside the dispatcher.
+
+7 Shared L2
+===========
+
+7.1 Testbench
+-------------
+
+The shared L2 is verified at the top level of ``sau_l2`` in its full
+configuration, and its bank by a unit testbench at the full and formal
+sizes. The top-level testbench ``tb_l2`` drives every port from its agents
+(cores with their L1 models, accelerators, the AXI memory, drains and APB)
+and checks every response, invalidation, drain acknowledgment, memory
+transfer and register read against the reference model of the L2
+specification. Directed tests add checks of their own, with expected values
+taken from the specification.
+
+Each run is one line of ``dv/tests/l2_tests.list``. The list runs with
+``make test-l2`` in the simulator of record and ``make test-l2-vl`` in
+Verilator.
+
+7.2 Features
+------------
+
+The table below names, for each feature of the L2 specification, the tests
+that exercise it and the cover points that show it was reached. Tests are
+named as in the run list. The random tests (``l2_random``,
+``l2_random_collide``, ``l2_random_reset``) reach most features as well and
+are listed only where a feature depends on them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Opcodes, sizes and responses (section 3)
+     - ``l2_smoke``, ``l2_atomics``, ``l2_line_beats``, ``l2_cover_access``
+     - ``l2_access_cg``, ``l2_response_cg``
+   * - Sharers and invalidations (section 4)
+     - ``l2_evict_sharers``, ``l2_inv_slot``, ``l2_model_pending_write``,
+       ``l2_model_back_to_back``, ``l2_cover_four_banks``
+     - ``l2_inv_cg``
+   * - Order per port and per line (section 5)
+     - ``l2_same_word``, ``l2_jl1``, ``l2_random_collide``
+     - ``l2_park_cg.wait_entry``, ``l2_park_cg.readmit_chained``
+   * - Pipeline, hit and miss timing (sections 6.1 to 6.3, 6.9)
+     - ``l2_throughput``, ``l2_miss_timing``, ``l2_model_read_behind_fill``,
+       ``l2_model_read_behind_write``
+     - ``l2_access_cg``
+   * - Decision, park buffer and re-admission (sections 6.4, 6.5)
+     - ``l2_park_full``, ``l2_trackers_busy``, ``l2_model_late_parker``,
+       ``l2_model_park_at_end``, ``l2_random_collide``
+     - ``l2_park_cg``, ``l2_resource_cg``
+   * - Victims and way reservation (section 6.6)
+     - ``l2_ways_reserved``, ``l2_victim_wb_pending``, ``l2_evict_sharers``
+     - ``l2_inv_cg.victim``, ``l2_resource_cg.writeback``
+   * - Output queues and invalidation slots (section 7)
+     - ``l2_inv_slot``, ``l2_line_beats``, ``l2_cover_four_banks``
+     - ``l2_queue_cg``
+   * - Drain (section 8)
+     - ``l2_drain_idle``, ``l2_random``, ``l2_random_collide``
+     - ``l2_drain_cg``
+   * - Memory port and bus errors (section 9)
+     - ``l2_bus_errors``, ``l2_random``
+     - ``l2_resource_cg``, ``l2_response_cg.bus_err``
+   * - Registers, walker and interrupt (section 10)
+     - ``l2_regs``, ``l2_irq``, ``l2_clean_flush``, ``l2_cover_walk``
+     - ``l2_walk_cg``
+   * - Block and port resets (section 11)
+     - ``l2_block_reset``, ``l2_port_reset``, ``l2_reset_parked``,
+       ``l2_random_reset``
+     - ``l2_port_reset_cg``
+
+7.3 Sampling
+------------
+
+Two collectors are bound into the design by ``dv/l2/sau_l2_cover_bind.sv``:
+``sau_l2_top_cover`` into ``sau_l2`` and ``sau_l2_bank_cover`` into every
+``sau_l2_bank``. They read the ports and the unit connections that the L2
+unit structure describes in sections 2 and 3.1, nothing else inside a unit,
+and check nothing. Each samples in every cycle out of the block reset, from
+the values of the cycle that ends at the clock edge. The covergroups are
+declared in ``dv/l2/sau_l2_coverage.svh``.
+
+The observations that the cover points are built from are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Observation
+     - Derived from
+   * - Hit
+     - A hit event in ``events_o`` with a performed request without error in
+       the data-read stage (``dreq``). Its opcode and size are that
+       request's.
+   * - Miss
+     - A decision that takes a fill tracker and parks the request on it,
+       followed by a miss event in the next cycle. Its opcode and size are
+       those of the parked request.
+   * - Park and re-admission
+     - The park change of each decision: its wait kind, a re-admitted
+       request that keeps its entry, and the re-admission of an entry that
+       had parked behind another entry.
+   * - Invalidating tracker
+     - A decision that takes an invalidate tracker for a ``WRITE`` or an
+       atomic, and a victim's evict tracker with a nonzero sharer vector.
+   * - Full park buffer, busy trackers
+     - Every park entry taken, every tracker taken, in the first cycle of
+       each such period.
+   * - Walker step
+     - A tracker taken by a walker step: a clean tracker (dirty line), an
+       evict tracker with a write-back (dirty line) or with sharers (shared
+       line).
+   * - Beats of an output queue
+     - Beats of the responses that enter the port's queue (port out of
+       reset, response of the current reset epoch) less the beats that the
+       port accepts. The queue is full at ``out_queue_beats``.
+   * - Stores of a drain
+     - Store handshakes less the stores ended (``done`` with ``store``) and
+       discarded from the port queue. A drain has stores outstanding when
+       the count is nonzero at the end of the cycle before its rise.
+   * - Requests of a port in reset
+     - In the first cycle of a port reset: queued when handshakes exceed
+       admissions (``reserve``), admitted when the bank admitted a request of
+       the port in one of the three cycles before, parked when a park entry
+       holds one, in the data stages when one is in the data-read or data-out
+       stage, and in the output queue when the queue holds beats.
+
+The clean tracker carries no sharer vector, so a clean step over a shared
+line cannot be seen in the bank. ``l2_cover_walk`` samples that bin from
+the ports once a clean-all has passed a line that its sharer still holds.
+
+7.4 Cover points
+----------------
+
+The cover points are listed below. Crosses are plain crosses of all their
+bins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Covergroup
+     - Bins
+     - Sampled at
+   * - ``l2_access_cg``
+     - 10 atomics x 2 sizes, ``READ``, ``READ_LINE``, ``WRITE``, each x hit,
+       miss
+     - hit or miss event
+   * - ``l2_park_cg``
+     - parked on a tracker, on the free trackers, behind an entry; a
+       re-admitted request parked again; re-admission of a chained entry
+     - decision
+   * - ``l2_inv_cg``
+     - ``WRITE`` from a core with ``keep``, without ``keep``, ``WRITE`` from
+       an accelerator, atomic, victim with sharers
+     - decision
+   * - ``l2_resource_cg``
+     - full park buffer, every tracker busy, both at once, write-back,
+       write-back error, failed fill
+     - every cycle
+   * - ``l2_walk_cg``
+     - clean, flush x dirty line, shared line
+     - decision of a walker step
+   * - ``l2_queue_cg``
+     - all four banks answer one port in one cycle, full output queue
+     - every cycle
+   * - ``l2_port_reset_cg``
+     - request queued, admitted before its decision, parked, in the data
+       stages, response in the output queue
+     - first cycle of a port reset
+   * - ``l2_drain_cg``
+     - acknowledged with no stores outstanding, with stores outstanding,
+       abandoned, acknowledged after an abandoned drain
+     - acknowledgment or fall of the request
+   * - ``l2_response_cg``
+     - 4 response kinds, 5 status codes
+     - response beat taken
