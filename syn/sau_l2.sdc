@@ -9,11 +9,38 @@
 # ASAP7 libraries count time in picoseconds
 set clock_period 2222
 
+# Estimated insertion delay. No clock tree of the L2 has been built yet, and
+# the full-size cluster with its 32 macros gave 475 ps to 489 ps at WC.
+set insertion_late  480
+set insertion_early 480
+
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
+# The neighbours' registers hang on the same cluster clock tree, so the port
+# budgets are counted from a virtual copy of the clock that reaches them
+# with the tree's insertion delay.
+create_clock -name clk_virtual -period $clock_period
+
+# The latencies are set for the layout alone, whose settings export
+# LAYOUT_CLOCK_LATENCY. Synthesis builds its own estimate of the clock tree
+# and already counts port delays on a virtual clock from the clock at the
+# registers. A given latency would switch that estimate off, which left
+# the cluster build's worst slack before repair 61 ps lower.
+#
+# Until the tree is built the real clock is ideal and takes the late
+# insertion, so register and input paths time as they would with no latency
+# at all. The flow propagates the clock after clock tree synthesis, which
+# replaces this estimate with the delays of the tree.
+if {[info exists ::env(LAYOUT_CLOCK_LATENCY)]} {
+  set_clock_latency -max $insertion_late  [get_clocks clk_virtual]
+  set_clock_latency -min $insertion_early [get_clocks clk_virtual]
+  set_clock_latency $insertion_late [get_clocks clk_i]
+}
+
 # The clock is ideal before layout, so 100 ps of setup uncertainty stands in
-# for the skew and jitter of the clock tree.
-set_clock_uncertainty -setup 100 [get_clocks clk_i]
+# for the skew and jitter of the clock tree. The virtual clock captures
+# the outputs and takes the same figure.
+set_clock_uncertainty -setup 100 [get_clocks {clk_i clk_virtual}]
 
 # ============================================================================
 # Port budgets
@@ -91,12 +118,12 @@ set data_outputs [get_ports {
 }]
 
 # Inputs
-set_input_delay  -clock clk_i -max $input_max  $data_inputs
-set_input_delay  -clock clk_i -min $input_min  $data_inputs
+set_input_delay  -clock clk_virtual -max $input_max  $data_inputs
+set_input_delay  -clock clk_virtual -min $input_min  $data_inputs
 
 # Outputs
-set_output_delay -clock clk_i -max $output_max $data_outputs
-set_output_delay -clock clk_i -min $output_min $data_outputs
+set_output_delay -clock clk_virtual -max $output_max $data_outputs
+set_output_delay -clock clk_virtual -min $output_min $data_outputs
 
 # ============================================================================
 # Exceptions

@@ -24,8 +24,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 
 # ============================================================================
+# Constraints
+# ============================================================================
+# The constraints give the clock tree's insertion delay to the layout only
+export LAYOUT_CLOCK_LATENCY = 1
+
+# ============================================================================
 # Hooks
 # ============================================================================
-# The block reset is timed from clock tree synthesis on
+# The block reset is timed from clock tree synthesis on, and the tree's
+# insertion delay is reported once it is built.
 export PRE_CTS_TCL           = $(LAYOUT_SCRIPTS)reset_timing.tcl
+export POST_CTS_TCL          = $(LAYOUT_SCRIPTS)clock_insertion.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_SCRIPTS)signoff_report.tcl

@@ -9,7 +9,7 @@ CLUSTER_LAYOUT := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # Design
 # ============================================================================
 export DESIGN_NAME     = sau_cluster_layout
-export SDC_FILE        = $(CLUSTER_LAYOUT)sau_cluster.sdc
+export SDC_FILE        = $(CLUSTER_LAYOUT)sau_cluster_layout.sdc
 
 # ============================================================================
 # Register-file macros

@@ -6,6 +6,7 @@
 include $(dir $(abspath $(lastword $(MAKEFILE_LIST))))config.mk
 
 export DESIGN_NAME       = sau_cluster
+export SDC_FILE          = $(CLUSTER_LAYOUT)sau_cluster.sdc
 
 # ============================================================================
 # Floorplan and placement

@@ -10,7 +10,7 @@ PNR_TARGETS += pnr pnr-full
 # ============================================================================
 pnr.top              = sau_cluster_layout
 pnr.files            = syn/layout/files.f
-pnr.sdc              = syn/layout/sau_cluster.sdc
+pnr.sdc              = syn/layout/sau_cluster_layout.sdc
 pnr.config           = syn/layout/config.mk
 pnr.macro_libs       = $(SYNTH_MACRO_LIBS)
 pnr.macros           = 2

@@ -1,0 +1,97 @@
+# ============================================================================
+# sau_cluster_layout.sdc
+# Timing constraints of the cluster block at the layout size
+# ============================================================================
+
+# ============================================================================
+# Clock
+# ============================================================================
+# ASAP7 libraries count time in picoseconds
+set clock_period 2222
+
+# Insertion delay of the clock tree at WC, rising edge, from the clock tree
+# report of the layout-size layout (make pnr)
+set insertion_late  251
+set insertion_early 235
+
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# The neighbours' registers hang on the same cluster clock tree, so the port
+# budgets are counted from a virtual copy of the clock that reaches them
+# with the tree's insertion delay.
+create_clock -name clk_virtual -period $clock_period
+
+# The latencies are set for the layout alone, whose settings export
+# LAYOUT_CLOCK_LATENCY. Synthesis builds its own estimate of the clock tree
+# and already counts port delays on a virtual clock from the clock at the
+# registers. A given latency would switch that estimate off, which left
+# the cluster build's worst slack before repair 61 ps lower.
+#
+# Until the tree is built the real clock is ideal and takes the late
+# insertion, so register and input paths time as they would with no latency
+# at all. The flow propagates the clock after clock tree synthesis, which
+# replaces this estimate with the delays of the tree.
+if {[info exists ::env(LAYOUT_CLOCK_LATENCY)]} {
+  set_clock_latency -max $insertion_late  [get_clocks clk_virtual]
+  set_clock_latency -min $insertion_early [get_clocks clk_virtual]
+  set_clock_latency $insertion_late [get_clocks clk_i]
+}
+
+# ============================================================================
+# Port budgets
+# ============================================================================
+# Neighbours launch from and capture into their own registers across a
+# cluster-wide wire. They take 30% of the period at most and at least a bare
+# clock-to-output time of 5%.
+set input_max  [expr {0.30 * $clock_period}]
+set input_min  [expr {0.05 * $clock_period}]
+set output_max [expr {0.30 * $clock_period}]
+set output_min [expr {0.05 * $clock_period}]
+
+set data_inputs [get_ports {
+  rst_ni
+  req_rst_ni
+  req_valid_i
+  req_i
+  drain_ack_i
+  frame_pulse_i
+  psel_i
+  penable_i
+  pwrite_i
+  paddr_i
+  pwdata_i
+  pstrb_i
+  pprot_i
+}]
+
+set data_outputs [get_ports {
+  req_ready_o
+  rsp_valid_o
+  rsp_o
+  bcast_o
+  drain_req_o
+  time_o
+  db_irq_o
+  sup_irq_o
+  starve_o
+  prdata_o
+  pready_o
+  pslverr_o
+}]
+
+# Inputs
+set_input_delay  -clock clk_virtual -max $input_max  $data_inputs
+set_input_delay  -clock clk_virtual -min $input_min  $data_inputs
+
+# Outputs
+set_output_delay -clock clk_virtual -max $output_max $data_outputs
+set_output_delay -clock clk_virtual -min $output_min $data_outputs
+
+# ============================================================================
+# Exceptions
+# ============================================================================
+# The block reset reaches every flop on one unbuffered net until placement
+# has built its buffer tree, so its paths are cut here. The cut is removed
+# ahead of clock tree synthesis (reset_timing.tcl), and from then on the
+# release is timed as recovery and removal against the propagated clock.
+set_false_path -from [get_ports rst_ni]
