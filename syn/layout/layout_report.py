@@ -23,6 +23,8 @@ NETS = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+) area (\S+)$")
 WALL = re.compile(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)$")
 PEAK = re.compile(r"^\s*Maximum resident set size \(kbytes\): (\d+)$")
+HOLD_BUFFERS = re.compile(r"RSZ-0032\] Inserted (\d+) hold buffers")
+INSERTION = re.compile(r"^\s*(\S+)\s+(\S+)\s+latency$")
 
 
 class ReportError(Exception):
@@ -95,6 +97,34 @@ def read_usage(path):
     return wall, peak
 
 
+def count_hold_buffers(logs):
+    total = 0
+    for log in sorted(logs.glob("*.log")):
+        for match in HOLD_BUFFERS.finditer(log.read_text(errors="replace")):
+            total += int(match.group(1))
+    return total
+
+
+# Rising-edge insertion delay per corner, shortest and longest
+def read_insertion(path):
+    insertion = {}
+    corner = None
+    rising = False
+    for line in read_text(path).splitlines():
+        if line.startswith("corner "):
+            corner = line.split()[1]
+        elif line.strip() == "rise -> rise":
+            rising = True
+        elif line.strip() == "fall -> fall":
+            rising = False
+        elif rising and corner and (match := INSERTION.match(line)):
+            insertion[corner] = (float(match.group(1)), float(match.group(2)))
+    for corner in CORNERS:
+        if corner not in insertion:
+            raise ReportError(f"{path}: no insertion delay at corner {corner}")
+    return insertion
+
+
 def read_metric(path, key):
     try:
         metrics = json.loads(read_text(path))
@@ -132,7 +162,12 @@ def collect(args):
         ("max slew violations", rules[0], "0", rules[0] == 0),
         ("max capacitance violations", rules[1], "0", rules[1] == 0),
         ("max fanout violations", rules[2], "0", rules[2] == 0),
+        ("hold buffers", count_hold_buffers(logs), "", True),
     ]
+    insertion = read_insertion(reports / "4_clock_insertion.rpt")
+    for corner in CORNERS:
+        rows.append((f"clock insertion {corner} (ps)",
+                     f"{insertion[corner][0]:.1f}-{insertion[corner][1]:.1f}", "", True))
     for corner in CORNERS:
         worst, total = slack[(corner, "setup")]
         rows.append((f"worst setup slack {corner} (ps)", worst, "0 or more", worst >= 0))
