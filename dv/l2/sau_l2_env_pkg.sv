@@ -18,5 +18,6 @@ package sau_l2_env_pkg;
   `include "sau_l2_tests_hazards.svh"
   `include "sau_l2_tests_models.svh"
   `include "sau_l2_tests_random.svh"
+  `include "sau_l2_tests_cover.svh"
 
 endpackage
