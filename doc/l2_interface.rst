@@ -379,8 +379,11 @@ line form a chain in park order.
 
 An entry becomes ready when what it waits for is done: its tracker's work is
 done (section 6.8), any tracker ends, or the entry ahead of it leaves the
-buffer. An entry that parks on a tracker whose work is already done, or on
-the free trackers in a cycle in which a tracker ends, is ready at once.
+buffer. An event in cycle ``c`` lets the entry be re-admitted from ``c + 1``.
+An entry parked by a decision in cycle ``d`` is not ready in ``d + 1``.
+When it parks on a tracker whose work is already done, or on the free
+trackers in a cycle in which a tracker ends, it becomes ready at the end of
+``d + 1`` and can be re-admitted from ``d + 2``.
 Ready entries are re-admitted one per cycle, the oldest first, ahead of new
 requests. A re-admitted request keeps its entry until it has passed the
 decision stage, so the line stays held against younger requests. There it
@@ -417,11 +420,15 @@ passes the decision stage. No request hits a reserved way.
 ----------------------------------
 
 The tag macro is written only by a fill, in its own tag-read cycle and in
-place of a read, so a younger request reads the new tag. Valid, dirty and
-replacement bits and sharer vectors are written at the decision. The
-decision forwards its set's new values to the younger requests of that set
-in the tag-read and compare stages, so every decision sees the effect of
-every older one.
+place of a read, so a younger request reads the new tag. Sharer vectors are
+written at the decision. The new valid, dirty and replacement bits of a
+decision in cycle ``d`` are held in the decision register during ``d + 1``
+and written to the set's bits at the end of that cycle. The decision
+register forwards the set's new values to the younger requests of that set:
+to the request in the compare stage in ``d + 1``, whose sharer read and
+valid, dirty and replacement read both miss the decision, and to the
+request in the decision stage in ``d + 1``. Every decision therefore sees
+the effect of every older one.
 
 Each data access reads or writes the whole line, in the two macros of its
 pair (the low set bit picks the pair). A data read takes the line from the
@@ -459,7 +466,12 @@ cycle after the fill's admission, so they follow it through the pipeline
 and hit. A tracker ends when its work is done, except that a fill tracker
 holds its line until its fill passes the decision stage. A tracker's
 invalidations are offered to the output queues from the cycle its request
-is in the data-out stage.
+is in the data-out stage. The tracker learns that an invalidation is gone
+(section 4.3) one cycle later than it happens, so a tracker whose last
+invalidation is accepted by its core in cycle ``c`` has its work done in
+``c + 1``, when its write-back, if any, is already answered. An
+invalidation dropped by a port reset in cycle ``c`` counts at the tracker in
+``c + 2``.
 
 6.9 Miss timing
 ---------------
