@@ -56,18 +56,28 @@ module sau_l2_drain
     logic                     req_seen_q;
     logic                     epoch_q;
     logic [1:0][  StoreW-1:0] count_q;
+    logic                     pending_q;
     logic                     waiting_q;
     logic                     ack_q;
-    logic                     watch_q;
-    logic                     watch_both_q;
-    logic                     abandoned_q;
 
     logic                     rise;
+    logic                     open;
+    logic                     flip;
+    logic                     awaited;
     logic [1:0][DoneSumW-1:0] done_count;
     logic [1:0][    SumW-1:0] count_d;
 
+    // ------------------------------------------------------------------------
+    // Epoch flip
+    // ------------------------------------------------------------------------
+    // A drain flips only once the other epoch's count has emptied. That
+    // count holds stores only after an abandoned drain, and no handshake
+    // joins it while the flip waits, so the wait is bounded.
     assign rise             = drain_req_i[p] && !req_seen_q;
-    assign drain_epoch_o[p] = epoch_q ^ rise;
+    assign open             = drain_req_i[p] && (rise || pending_q);
+    assign flip             = open && (count_q[!epoch_q] == '0);
+    assign drain_epoch_o[p] = epoch_q ^ flip;
+    assign awaited          = !drain_epoch_o[p];
 
     // ------------------------------------------------------------------------
     // Counts per epoch
@@ -88,46 +98,29 @@ module sau_l2_drain
     // ------------------------------------------------------------------------
     // Handshake
     // ------------------------------------------------------------------------
-    // A rise flips the epoch and watches the old one. After an abandoned
-    // drain the watch covers both counts, since the old epoch may then hold
-    // stores from before the earlier rise as well.
     logic waiting;
-    logic watch;
-    logic watch_both;
     logic drained;
-    logic abandon;
 
-    assign waiting    = waiting_q || rise;
-    assign watch      = rise ? epoch_q : watch_q;
-    assign watch_both = rise ? abandoned_q : watch_both_q;
-    assign drained    = (count_d[watch] == '0) && (!watch_both || (count_d[!watch] == '0));
-    assign abandon    = !drain_req_i[p] && (waiting_q || ack_q);
+    assign waiting = drain_req_i[p] && (flip || waiting_q);
+    assign drained = (count_d[awaited] == '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        req_seen_q   <= 1'b0;
-        epoch_q      <= 1'b0;
-        count_q      <= '0;
-        waiting_q    <= 1'b0;
-        ack_q        <= 1'b0;
-        watch_q      <= 1'b0;
-        watch_both_q <= 1'b0;
-        abandoned_q  <= 1'b0;
+        req_seen_q <= 1'b0;
+        epoch_q    <= 1'b0;
+        count_q    <= '0;
+        pending_q  <= 1'b0;
+        waiting_q  <= 1'b0;
+        ack_q      <= 1'b0;
       end else begin
         req_seen_q <= drain_req_i[p];
         epoch_q    <= drain_epoch_o[p];
         for (int unsigned e = 0; e < 2; e++) begin
           count_q[e] <= StoreW'(count_d[e]);
         end
-        waiting_q    <= waiting && drain_req_i[p] && !drained;
-        ack_q        <= waiting && drain_req_i[p] && drained;
-        watch_q      <= watch;
-        watch_both_q <= watch_both;
-        if (abandon) begin
-          abandoned_q <= 1'b1;
-        end else if (rise) begin
-          abandoned_q <= 1'b0;
-        end
+        pending_q <= open && !flip;
+        waiting_q <= waiting && !drained;
+        ack_q     <= waiting && drained;
       end
     end
 
@@ -146,32 +139,66 @@ module sau_l2_drain
   default disable iff (!rst_ni);
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_props
-    logic acked_q;
+    logic open_q;
+    logic flipped_q;
+    logic awaited_q;
+    logic epoch_seen_q;
+    logic flips;
+    logic unflipped;
+    logic other_empty;
 
-    // Set from an acknowledgment until the next rise
+    // Drain state rebuilt from the ports alone
+    assign flips       = drain_epoch_o[p] != epoch_seen_q;
+    assign unflipped   = drain_req_i[p] && (g_port[p].rise || open_q) && !flipped_q;
+    assign other_empty = g_port[p].count_q[!epoch_seen_q] == '0;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        acked_q <= 1'b0;
-      end else if (g_port[p].rise) begin
-        acked_q <= 1'b0;
-      end else if (drain_ack_o[p]) begin
-        acked_q <= 1'b1;
+        open_q       <= 1'b0;
+        flipped_q    <= 1'b0;
+        awaited_q    <= 1'b0;
+        epoch_seen_q <= 1'b0;
+      end else begin
+        epoch_seen_q <= drain_epoch_o[p];
+        if (!drain_req_i[p] || drain_ack_o[p]) begin
+          open_q    <= 1'b0;
+          flipped_q <= 1'b0;
+        end else begin
+          if (g_port[p].rise) begin
+            open_q <= 1'b1;
+          end
+          if (flips) begin
+            flipped_q <= 1'b1;
+            awaited_q <= epoch_seen_q;
+          end
+        end
       end
     end
 
     assert property (drain_ack_o[p] |-> drain_req_i[p])
     else $error("port %0d drain acknowledged while the request is low", p);
 
-    assert property (drain_ack_o[p] |-> !acked_q && !g_port[p].rise)
-    else $error("port %0d drain acknowledged twice or in its rise cycle", p);
+    assert property (drain_ack_o[p] |-> open_q && flipped_q)
+    else $error("port %0d drain acknowledged without an open flipped drain", p);
 
-    assert property (drain_ack_o[p] |-> g_port[p].count_q[g_port[p].watch_q] == '0
-        && (!g_port[p].watch_both_q || g_port[p].count_q[!g_port[p].watch_q] == '0))
+    assert property (drain_ack_o[p] |-> g_port[p].count_q[awaited_q] == '0)
     else $error("port %0d drain acknowledged with stores outstanding", p);
 
+    assert property (flips |-> unflipped && other_empty)
+    else $error("port %0d drain epoch flipped out of turn", p);
+
+    assert property (unflipped && other_empty |-> flips)
+    else $error("port %0d drain epoch not flipped with the other epoch empty", p);
+
+    // Once flipped, the drain is acknowledged in the first cycle after the
+    // old epoch's count is zero at the end of a cycle.
+    assert property (open_q && flipped_q && drain_req_i[p] && g_port[p].count_q[awaited_q] == '0
+        |-> drain_ack_o[p])
+    else $error("port %0d drain not acknowledged with its old epoch empty", p);
+
     // With nothing outstanding a drain is acknowledged in the cycle after its rise.
-    assert property (g_port[p].rise && !g_port[p].abandoned_q
-        && g_port[p].count_d[g_port[p].epoch_q] == '0 ##1 drain_req_i[p] |-> drain_ack_o[p])
+    assert property (g_port[p].rise && other_empty
+        && g_port[p].count_d[epoch_seen_q] == '0 ##1 drain_req_i[p] |-> drain_ack_o[p])
     else $error("port %0d drain with nothing outstanding not acknowledged at once", p);
 
     for (genvar e = 0; e < 2; e++) begin : g_epoch
