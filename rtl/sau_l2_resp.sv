@@ -97,21 +97,21 @@ module sau_l2_resp
   // Ports
   // ==========================================================================
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    logic  [    SlotW-1:0]             read_ptr_q;
-    logic  [    SlotW-1:0]             write_ptr_q;
-    logic  [   LevelW-1:0]             count_q;
-    logic  [   LevelW-1:0]             free_q;
-    beat_t                             slot_q        [Beats];
+    logic  [      SlotW-1:0]             read_ptr_q;
+    logic  [      SlotW-1:0]             write_ptr_q;
+    logic  [     LevelW-1:0]             count_q;
+    logic  [     LevelW-1:0]             free_q;
+    beat_t                               slot_q        [Beats];
 
-    logic                              inv_valid_q;
-    logic  [    BankW-1:0]             inv_bank_q;
-    logic  [ TrackerW-1:0]             inv_tracker_q;
-    logic  [LineAddrW-1:0]             inv_line_q;
-    logic  [   LevelW-1:0]             ahead_q;
+    logic                                inv_valid_q;
+    logic  [      BankW-1:0]             inv_bank_q;
+    logic  [   TrackerW-1:0]             inv_tracker_q;
+    logic  [  LineAddrW-1:0]             inv_line_q;
+    logic  [     LevelW-1:0]             ahead_q;
 
-    logic                              inv_show;
-    logic                              beat_taken;
-    logic                              inv_taken;
+    logic                                inv_show;
+    logic                                beat_taken;
+    logic                                inv_taken;
 
     // ------------------------------------------------------------------------
     // Entering responses
@@ -121,24 +121,67 @@ module sau_l2_resp
     // port reset arrives late, so it stays out of the write positions. In
     // reset the beats are still written, but the pointers and count are
     // cleared and every arriving beat is returned as dropped.
-    logic  [ NumBanks-1:0]             hit;
-    logic  [ NumBanks-1:0]             enter;
-    logic  [ NumBanks-1:0][EnterW-1:0] offset;
-    logic  [   EnterW-1:0]             entered;
-    logic  [   EnterW-1:0]             stale;
-    logic  [   EnterW-1:0]             dropped;
+    logic  [   NumBanks-1:0]             hit;
+    logic  [   NumBanks-1:0]             fresh;
+    logic  [   NumBanks-1:0]             enter;
+    logic  [   NumBanks-1:0][EnterW-1:0] size;
+    logic  [   NumBanks-1:0][EnterW-1:0] offset;
+    logic  [     EnterW-1:0]             entered;
+    logic  [     EnterW-1:0]             stale;
+    logic  [     EnterW-1:0]             dropped;
+
+    // Compare against a local copy of the port's epoch, to keep the
+    // ingress register off the write select. The copy lags by one cycle after
+    // a reset, and every response of that cycle is dropped. Such a response
+    // is of an older epoch anyway, because a new request needs a handshake
+    // after the reset and the new epoch has nothing in flight.
+    logic  [ResetEpochW-1:0]             epoch_q;
+    logic                                after_reset_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        epoch_q       <= '0;
+        after_reset_q <= 1'b0;
+      end else begin
+        epoch_q       <= reset_epoch_i[p];
+        after_reset_q <= in_reset_i[p];
+      end
+    end
 
     always_comb begin
       entered = '0;
       stale   = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        hit[b]    = bout_i[b].valid && (bout_i[b].port == PortW'(p));
-        enter[b]  = hit[b] && (bout_i[b].reset_epoch == reset_epoch_i[p]);
-        offset[b] = entered;
-        if (enter[b]) begin
-          entered += bout_i[b].is_line ? EnterW'(LineBeats) : EnterW'(1);
-        end else if (hit[b]) begin
-          stale += bout_i[b].is_line ? EnterW'(LineBeats) : EnterW'(1);
+        hit[b]   = bout_i[b].valid && (bout_i[b].port == PortW'(p));
+        fresh[b] = !after_reset_q && (bout_i[b].reset_epoch == epoch_q);
+        enter[b] = hit[b] && fresh[b];
+        size[b]  = !hit[b] ? '0 : bout_i[b].is_line ? EnterW'(LineBeats) : EnterW'(1);
+        if (fresh[b]) begin
+          entered += size[b];
+        end else begin
+          stale += size[b];
+        end
+      end
+    end
+
+    // Write offsets. The epoch compare arrives last, so each bank's offset is
+    // summed for every outcome of the lower banks' compares and the compares
+    // only pick one of the sums.
+    always_comb begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        offset[b] = '0;
+        for (int unsigned outcome = 0; outcome < (1 << b); outcome++) begin
+          logic [EnterW-1:0] sum;
+
+          sum = '0;
+          for (int unsigned lower = 0; lower < b; lower++) begin
+            if (outcome[lower]) begin
+              sum += size[lower];
+            end
+          end
+          if (((NumBanks'(outcome) ^ fresh) & NumBanks'((1 << b) - 1)) == '0) begin
+            offset[b] = offset[b] | sum;
+          end
         end
       end
     end
@@ -382,6 +425,15 @@ module sau_l2_resp
     assert property (32'(g_port[p].count_q) + 32'(g_port[p].entered) <= Beats + 32'(
         g_port[p].beat_taken))
     else $error("port %0d output queue overflows", p);
+
+    assert property (!g_port[p].after_reset_q |-> g_port[p].epoch_q == reset_epoch_i[p])
+    else $error("port %0d epoch copy differs from the port's epoch", p);
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank_epoch
+      assert property (g_port[p].after_reset_q && g_port[p].hit[b]
+          |-> bout_i[b].reset_epoch != reset_epoch_i[p])
+      else $error("port %0d response of the current epoch in the cycle after a reset", p);
+    end
 
     assert property ($countones(g_port[p].slot_write) == 32'(g_port[p].entered))
     else $error("port %0d entering beat lost or written twice", p);
