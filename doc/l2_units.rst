@@ -140,7 +140,7 @@ Port                     Dir    Type                         Meaning
 2.4 Responses
 -------------
 
-``sau_l2_resp`` has the type parameter ``rsp_t``.
+``sau_l2_resp`` has the type parameter ``rsp_t`` and the ports below.
 
 =======================  =====  ===========================  =================================================
 Port                     Dir    Type                         Meaning
@@ -162,12 +162,14 @@ Port                     Dir    Type                         Meaning
 2.5 Drain
 ---------
 
+``sau_l2_drain`` has the ports below.
+
 =======================  =====  ===========================  =================================================
 Port                     Dir    Type                         Meaning
 =======================  =====  ===========================  =================================================
 ``drain_req_i``          in     ``[P]``                      drain request level
 ``drain_ack_o``          out    ``[P]``                      one-cycle acknowledgment
-``drain_epoch_o``        out    ``[P]``                      epoch of a handshake in this cycle
+``drain_epoch_o``        out    ``[P]``                      epoch of a handshake in this cycle, flip included; combinational from ``drain_req_i``
 ``store_hs_i``           in     ``[P]``                      store handshakes
 ``done_i``               in     ``sau_l2_done_t [B]``        request ends
 ``discard_i``            in     ``[P][2][3]``                queue discards per epoch
@@ -539,7 +541,14 @@ A response on ``bout_i`` carries its first beat in data bits 127 to 0, and
 a line response carries chunk ``j`` in bits ``128j + 127`` to ``128j``.
 Write positions in the output queue are found from the registered write
 pointer and the beat counts of the lower banks, so the data of every bank
-pass a single select.
+pass a single select. The reset epoch compare of a response arrives last,
+because its epoch field fans out to every port. Each bank's offset is
+therefore summed for every outcome of the lower banks' compares, and the
+compares only pick one of these sums. The compare reads a registered copy
+of the port's epoch, which lags the ingress by one cycle after a port reset.
+Every response of that cycle is dropped. It can only be of an older epoch,
+because the new epoch has nothing in flight and a new request needs a
+handshake after the reset.
 
 The response unit makes the choices below where the specification leaves
 the outcome open.
@@ -548,6 +557,7 @@ the outcome open.
 Case                                                  Outcome
 ====================================================  ==============================================================
 Response for a port in reset                          dropped at entry whatever its epoch, reservation returned
+Response in the first cycle after a port reset        dropped at entry, reservation returned
 Invalidation accepted by the core in cycle ``c``      ``inv_ack_o`` high in ``c``, slot takes a new offer from ``c + 1``
 Offer to a port in reset                              granted at once, acknowledged in the next cycle
 Slot held when a port reset begins in cycle ``r``     dropped, acknowledged in ``r + 1``
@@ -558,6 +568,14 @@ Offer in ``r`` from the bank of the dropped one       waits one cycle, because t
 7.3 Drain
 ---------
 
+Each port keeps its current epoch, a count per epoch and the state of its
+drain. A drain that has risen but not flipped waits on the registered count
+of the other epoch, so the flip never depends on a request ending in the
+same cycle. ``drain_epoch_o`` is the current epoch, inverted in the flip
+cycle, and therefore depends on ``drain_req_i`` of the same cycle. The
+awaited count is the one ``drain_epoch_o`` does not name, and the
+acknowledgment is registered from its next value.
+
 The drain unit makes the choices below where the specification leaves the
 outcome open.
 
@@ -566,4 +584,5 @@ Case                                                  Outcome
 ====================================================  ==============================================================
 ``drain_req_i`` already high when ``rst_ni`` rises    a rise in the first cycle, acknowledged in the second
 Request falls in its acknowledgment cycle             no acknowledgment, and the drain is abandoned
+Drain abandoned after its flip                        the epoch stays flipped
 ====================================================  ==============================================================
