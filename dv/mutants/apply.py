@@ -18,7 +18,7 @@ def main():
     row = next((r for r in rows if r[0] == mutant_id), None)
     if row is None:
         sys.exit(f"{mutant_id}: not in the table")
-    _, _, name, line, _, test, old, new = row
+    _, _, name, line, _, test, old, new = row[:8]
 
     if dest.exists():
         shutil.rmtree(dest)
@@ -28,11 +28,19 @@ def main():
     path = dest / name
     lines = path.read_text().splitlines(keepends=True)
 
-    # Edits above the line move it, so take the nearest line holding the text
+    # A line moved by edits above it is still found where the old text occurs
+    # once in the file. Text held by several lines, such as a reset branch,
+    # needs the row's own number, which follow.py brings up to date.
     holders = [i for i, text in enumerate(lines) if old in text]
     if not holders:
         sys.exit(f"{mutant_id}: {name} no longer holds the old text")
-    index = min(holders, key=lambda i: abs(i - (int(line) - 1)))
+    if int(line) - 1 in holders:
+        index = int(line) - 1
+    elif len(holders) == 1:
+        index = holders[0]
+    else:
+        sys.exit(f"{mutant_id}: {name}:{line} does not hold the old text, which lines "
+                 f"{', '.join(str(i + 1) for i in holders)} hold")
     lines[index] = lines[index].replace(old, new, 1)
     path.write_text("".join(lines))
     print(test)
