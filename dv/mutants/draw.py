@@ -133,7 +133,7 @@ def main():
         if not existing:
             out.write("# Deliberate test bugs. Each row is applied to a copy of the tree by "
                       "apply.py, never to the design.\n")
-            out.write("# id\tunit\tfile\tline\tkind\ttest\told\tnew\n")
+            out.write("# id\tunit\tfile\tline\tkind\ttest\told\tnew\twaiver\n")
         for name, number, old, new, kind in picked:
             out.write(f"{args.prefix}{next_id:02d}\t{args.unit}\t{name}\t{number}\t{kind}\t"
                       f"{args.test}\t{old}\t{new}\n")
