@@ -1,0 +1,144 @@
+// ============================================================================
+// l2_drain_props.sv
+// Drain acknowledgment property of the L2 drain unit
+// ============================================================================
+module sau_l2_drain_props
+  import sau_l2_pkg::*;
+#(
+  parameter sau_l2_cfg_t Cfg = L2FormalCfg,
+
+  localparam int unsigned NumPorts = Cfg.num_ports,
+  localparam int unsigned NumBanks = Cfg.num_banks,
+  localparam int unsigned DiscardW = 3
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic         [NumPorts-1:0]                    drain_req_i,
+  input logic         [NumPorts-1:0]                    drain_ack_i,
+  input logic         [NumPorts-1:0]                    drain_epoch_i,
+  input logic         [NumPorts-1:0]                    store_hs_i,
+  input sau_l2_done_t [NumBanks-1:0]                    done_i,
+  input logic         [NumPorts-1:0][1:0][DiscardW-1:0] discard_i
+);
+
+  // ==========================================================================
+  // Stores outstanding per port and epoch
+  // ==========================================================================
+  // Each count is kept twice: every store of the epoch, and those handed
+  // over before the port's latest rise. A store that leaves is taken from
+  // the later ones first, so the early count is an upper bound.
+  localparam int unsigned CountW = 8;
+
+  typedef logic [CountW-1:0] count_t;
+
+  count_t [NumPorts-1:0][1:0] total_q;
+  count_t [NumPorts-1:0][1:0] early_q;
+  count_t [NumPorts-1:0][1:0] leave;
+  count_t [NumPorts-1:0][1:0] total_d;
+  logic   [NumPorts-1:0]      seen_q;
+  logic   [NumPorts-1:0]      rise;
+  logic   [NumPorts-1:0]      leave_ok;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      rise[port]     = drain_req_i[port] && !seen_q[port];
+      leave_ok[port] = 1'b1;
+      for (int unsigned epoch = 0; epoch < 2; epoch++) begin
+        leave[port][epoch] = count_t'(discard_i[port][epoch]);
+        for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+          if (done_i[bank].valid && done_i[bank].store && (32'(done_i[bank].port) == port) &&
+              (done_i[bank].drain_epoch == epoch[0])) begin
+            leave[port][epoch] = leave[port][epoch] + count_t'(1);
+          end
+        end
+        if (leave[port][epoch] > total_q[port][epoch]) begin
+          leave_ok[port] = 1'b0;
+        end
+        total_d[port][epoch] = total_q[port][epoch] - leave[port][epoch] +
+                               count_t'(store_hs_i[port] && (drain_epoch_i[port] == epoch[0]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q  <= '0;
+      total_q <= '0;
+      early_q <= '0;
+    end else begin
+      seen_q  <= drain_req_i;
+      total_q <= total_d;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        for (int unsigned epoch = 0; epoch < 2; epoch++) begin
+          if (rise[port]) begin
+            early_q[port][epoch] <= total_q[port][epoch] - leave[port][epoch];
+          end else if (early_q[port][epoch] > total_q[port][epoch] - leave[port][epoch]) begin
+            early_q[port][epoch] <= total_q[port][epoch] - leave[port][epoch];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  logic drain_empty;
+
+  always_comb begin
+    drain_empty = 1'b1;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (drain_ack_i[port] && ((early_q[port][0] != '0) || (early_q[port][1] != '0))) begin
+        drain_empty = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      drain_empty_a : assert (drain_empty);
+    end
+  end
+
+`ifdef L2_COVER
+  // Port 0 abandons a drain with stores left, raises it again and hands
+  // over a store in every cycle from that rise to the acknowledgment
+  logic abandoned_q;
+  logic streaming_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abandoned_q <= 1'b0;
+      streaming_q <= 1'b0;
+    end else begin
+      if (seen_q[0] && !drain_req_i[0] && (total_q[0] != '0)) begin
+        abandoned_q <= 1'b1;
+      end
+      if (rise[0]) begin
+        streaming_q <= abandoned_q && store_hs_i[0];
+      end else if (!store_hs_i[0]) begin
+        streaming_q <= 1'b0;
+      end
+    end
+  end
+
+  ack_c :
+  cover property (@(posedge clk_i) rst_ni && drain_ack_i[0]);
+  ack_after_abandon_c :
+  cover property (@(posedge clk_i) rst_ni && drain_ack_i[0] && streaming_q && store_hs_i[0]);
+`endif
+`else
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    drain_leave_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) leave_ok[port])
+    else $error("port %0d: more stores left than were handed over", port);
+  end
+
+  drain_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_empty)
+  else $error("drain acknowledged with a store handed over before its rise outstanding");
+`endif
+
+endmodule
