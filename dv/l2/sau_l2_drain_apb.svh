@@ -4,12 +4,43 @@
 // ============================================================================
 
 // ============================================================================
+// Drain rounds
+// ============================================================================
+// One rise of a port's drain request, with the stores that can bear on its
+// flip and acknowledgment: those still unanswered at the rise and those
+// handed over while it is high.
+class l2_drain_round;
+
+  longint rise;
+  longint finish  = -1;
+  bit     open    = 1;
+  bit     acked;
+  bit     late_reported;
+  longint flip_lo;
+  longint flip_hi;
+  l2_item members [$];
+
+endclass
+
+// Rounds since the last acknowledgment, the acknowledged one last
+class l2_drain_chain;
+
+  l2_drain_round rounds [$];
+
+endclass
+
+// ============================================================================
 // Drain agent
 // ============================================================================
 // Runs the synchronization unit's side of one port's drain handshake. The
 // request is a level, lowered in the cycle after the acknowledgment, and
 // stays low at least one cycle between drains. An abandoned drain lowers
 // the request before its acknowledgment.
+//
+// The counts and the flip are internal, so each is bounded from the ports.
+// A store leaves its count no later than the cycle before its first beat is
+// on rsp_o, and no earlier than its data-out cycle or the cycle in which a
+// full queue of later beats had still to be taken.
 class l2_drain;
 
   int unsigned     id;
@@ -21,10 +52,11 @@ class l2_drain;
   bit              acked_now;
   longint          rise           = -1;
   int unsigned     low_cycles;
-  bit              after_abandon;
-  bit              this_after_abandon;
-  bit              bound_done;
-  l2_item          awaited        [$];
+
+  // Rounds
+  l2_drain_chain   chain;
+  l2_drain_chain   settling       [$];
+  l2_drain_round   last_round;
 
   // Stores that an acknowledgment covered and that were still in flight
   l2_item          promised       [$];
@@ -33,10 +65,12 @@ class l2_drain;
   int unsigned     rate;
   int unsigned     abandon_permille;
   bit              raise_request;
+  bit              drop_request;
   bit              quiet;
 
   longint unsigned acks;
   longint unsigned abandons;
+  longint unsigned bounds_checked;
   longint          last_latency   = -1;
   longint          latency_max;
 
@@ -47,19 +81,86 @@ class l2_drain;
   endfunction
 
   function void block_reset();
-    level         = 0;
-    waiting       = 0;
-    after_abandon = 0;
+    level   = 0;
+    waiting = 0;
+    chain   = null;
+    settling.delete();
     promised.delete();
     promised_base.delete();
-    awaited.delete();
   endfunction
 
+  // ==========================================================================
+  // Flip and acknowledgment bounds
+  // ==========================================================================
+  // Walks the rounds of a chain in order. The first round of a chain flips
+  // at its rise because the acknowledgment before it emptied the other
+  // epoch. An abandoned round flipped if its flip came before its fall; where
+  // that is open, only the later bound moves, to the fall.
+  function void bound_flips(l2_drain_chain rounds);
+    bit     quiet_other = 1;
+    bit     floor_known = 0;
+    longint other_lo    = -1;
+    longint other_hi    = -1;
+    foreach (rounds.rounds[k]) begin
+      l2_drain_round round = rounds.rounds[k];
+      if (quiet_other) begin
+        round.flip_lo = round.rise;
+        round.flip_hi = round.rise;
+      end else begin
+        longint last_lo = Past;
+        longint last_hi = Past;
+        foreach (round.members[i]) begin
+          l2_item item = round.members[i];
+          if (item.hs < other_hi && item.leave_latest() > last_hi) last_hi = item.leave_latest();
+          if (floor_known && item.hs < other_lo && item.leave_earliest() > last_lo)
+            last_lo = item.leave_earliest();
+        end
+        round.flip_lo = last_lo + 1 > round.rise ? last_lo + 1 : round.rise;
+        if (last_hi >= Never) round.flip_hi = Never;
+        else round.flip_hi = last_hi + 1 > round.rise ? last_hi + 1 : round.rise;
+      end
+      if (round.open || round.acked) continue;
+      if (round.flip_hi <= round.finish - 1) begin
+        quiet_other = 0;
+        floor_known = 1;
+        other_lo    = round.flip_lo;
+        other_hi    = round.flip_hi;
+      end else if (round.flip_lo <= round.finish - 1) begin
+        quiet_other = 0;
+        other_hi    = round.finish - 1;
+      end
+    end
+  endfunction
+
+  // Latest cycle of the acknowledgment, once the flip bound is set
+  function longint deadline(l2_drain_round round);
+    longint last = round.flip_hi;
+    if (round.flip_hi >= Never) return Never;
+    foreach (round.members[i]) begin
+      if (round.members[i].hs < round.flip_hi && round.members[i].leave_latest() > last)
+        last = round.members[i].leave_latest();
+    end
+    return last >= Never ? Never : last + 1;
+  endfunction
+
+  // ==========================================================================
+  // Observation
+  // ==========================================================================
   function void observe(longint cycle, l2_port_sample_t s);
     bit ack = s.drain_ack[id] === 1'b1;
     acked_now = 0;
     if (s.drain_ack[id] !== 1'b0 && s.drain_ack[id] !== 1'b1)
       sh.fail($sformatf("drain_ack_o[%0d] unknown", id));
+
+    // Stores handed over in this cycle join the open round
+    if (waiting && chain != null) begin
+      l2_drain_round round = chain.rounds[$];
+      for (int i = port.stores.size() - 1; i >= 0; i--) begin
+        if (port.stores[i].hs != cycle) break;
+        round.members.push_back(port.stores[i]);
+      end
+    end
+
     if (ack) begin
       if (!level) sh.fail($sformatf("port %0d: drain acknowledged while its request is low", id));
       else if (!waiting) sh.fail($sformatf("port %0d: second drain acknowledgment for one rise", id));
@@ -67,22 +168,8 @@ class l2_drain;
       else acknowledged(cycle, s);
     end
 
-    // With no abandoned drain before it, the acknowledgment is due by the
-    // cycle in which the last awaited store was accepted
-    if (waiting && !this_after_abandon && !bound_done && !ack) begin
-      longint deadline = rise + 1;
-      bit     known = 1;
-      foreach (awaited[i]) begin
-        if (awaited[i].discarded) known = 0;
-        else if (!awaited[i].answered) known = 0;
-        else if (awaited[i].done_cycle > deadline) deadline = awaited[i].done_cycle;
-      end
-      if (known && cycle >= deadline) begin
-        sh.fail($sformatf("port %0d: drain raised in %0d not acknowledged by cycle %0d", id, rise,
-                          deadline));
-        bound_done = 1;
-      end
-    end
+    if (waiting && chain != null) check_late(cycle);
+    if (cycle % 16 == 0) settle(0);
 
     // Stores still in flight at the acknowledgment had entered the output
     // queue, so they leave within its depth in beats
@@ -106,14 +193,27 @@ class l2_drain;
     end
   endfunction
 
+  function void check_late(longint cycle);
+    l2_drain_round round = chain.rounds[$];
+    longint        due;
+    if (round.late_reported) return;
+    bound_flips(chain);
+    due = deadline(round);
+    if (due <= cycle) begin
+      sh.fail($sformatf("port %0d: drain raised in %0d not acknowledged by cycle %0d (flip by %0d)", id,
+                        round.rise, due, round.flip_hi));
+      round.late_reported = 1;
+    end
+  endfunction
+
   function void acknowledged(longint cycle, l2_port_sample_t s);
-    longint base = port.accepted_beats - port.beats_this_cycle;
+    longint        base = port.accepted_beats - port.beats_this_cycle;
+    l2_drain_round round = chain.rounds[$];
     acks++;
     acked_now    = 1;
     waiting      = 0;
     last_latency = cycle - rise;
     if (last_latency > latency_max) latency_max = last_latency;
-    after_abandon = 0;
     sh.sb.pass();
     foreach (port.stores[i]) begin
       l2_item item = port.stores[i];
@@ -123,23 +223,73 @@ class l2_drain;
         promised_base.push_back(base);
       end
     end
+
+    round.open   = 0;
+    round.acked  = 1;
+    round.finish = cycle;
+    last_round   = round;
+    settling.push_back(chain);
+    chain = null;
   endfunction
 
+  // ==========================================================================
+  // Settling
+  // ==========================================================================
+  // Once every store handed over before an acknowledgment is answered or
+  // discarded, the earliest flip is known. Stores handed over from the rise
+  // up to that flip must have left their count before the acknowledgment.
+  function void settle(bit force_all);
+    while (settling.size() > 0) begin
+      l2_drain_chain rounds = settling[0];
+      l2_drain_round round  = rounds.rounds[$];
+      bit            ready  = 1;
+      foreach (round.members[i]) begin
+        if (round.members[i].hs < round.finish && !round.members[i].resolved()) ready = 0;
+      end
+      if (!ready && !force_all) return;
+      bound_flips(rounds);
+      if (!ready) sh.check(round.finish >= round.flip_lo + 1,
+                           $sformatf("port %0d: drain raised in %0d acknowledged in %0d, before its flip %0d",
+                                     id, round.rise, round.finish, round.flip_lo));
+      if (ready) begin
+        bounds_checked++;
+        sh.check(round.finish >= round.flip_lo + 1,
+                 $sformatf("port %0d: drain raised in %0d acknowledged in %0d, before its flip %0d", id,
+                           round.rise, round.finish, round.flip_lo));
+        foreach (round.members[i]) begin
+          l2_item item = round.members[i];
+          if (item.hs < round.rise || item.hs >= round.flip_lo) continue;
+          sh.check(item.leave_earliest() <= round.finish - 1,
+                   $sformatf("port %0d: drain raised in %0d acknowledged in %0d before %s left its count, though handed over ahead of the flip (no earlier than %0d)",
+                             id, round.rise, round.finish, item.image(), round.flip_lo));
+        end
+      end
+      void'(settling.pop_front());
+    end
+  endfunction
+
+  // ==========================================================================
+  // Planning
+  // ==========================================================================
   function void plan(longint next_cycle, bit block_in_reset);
     if (block_in_reset) begin
       level = 0;
       return;
     end
     if (waiting) begin
-      if (!quiet && abandon_permille > 0 && $urandom_range(999) < abandon_permille) begin
-        level         = 0;
-        waiting       = 0;
-        after_abandon = 1;
-        low_cycles    = 0;
+      if (drop_request || (!quiet && abandon_permille > 0 && $urandom_range(999) < abandon_permille)) begin
+        l2_drain_round round = chain.rounds[$];
+        drop_request = 0;
+        level        = 0;
+        waiting      = 0;
+        low_cycles   = 0;
+        round.open   = 0;
+        round.finish = next_cycle;
         abandons++;
       end
       return;
     end
+    drop_request = 0;
     if (level) begin
       level      = 0;
       low_cycles = 0;
@@ -147,18 +297,17 @@ class l2_drain;
     end
     low_cycles++;
     if (raise_request || (!quiet && rate > 0 && $urandom_range(999) < rate)) begin
-      raise_request      = 0;
-      level              = 1;
-      waiting            = 1;
-      rise               = next_cycle;
-      bound_done         = 0;
-      this_after_abandon = after_abandon;
-      awaited.delete();
-      // A store lost to a port reset may still be in flight inside the
-      // block, so it takes the bound away
+      l2_drain_round round = new();
+      raise_request = 0;
+      level         = 1;
+      waiting       = 1;
+      rise          = next_cycle;
+      round.rise    = next_cycle;
       foreach (port.stores[i]) begin
-        if (!port.stores[i].answered) awaited.push_back(port.stores[i]);
+        if (!port.stores[i].answered) round.members.push_back(port.stores[i]);
       end
+      if (chain == null) chain = new();
+      chain.rounds.push_back(round);
     end
   endfunction
 

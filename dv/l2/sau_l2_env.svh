@@ -369,6 +369,11 @@ class l2_env;
     longint unsigned dropped = 0;
     longint unsigned acks = 0;
     longint unsigned abandons = 0;
+    longint unsigned bounded = 0;
+    foreach (drains[p]) begin
+      drains[p].settle(1);
+      bounded += drains[p].bounds_checked;
+    end
     foreach (ports[p]) begin
       issued += ports[p].issued;
       answered += ports[p].answered;
@@ -382,8 +387,9 @@ class l2_env;
     $display("cycle %0d: %0d requests, %0d answered, %0d L1 fills, %0d L1 hits checked, %0d invalidations",
              cycle, issued, answered, fills, hits, invalidations);
     $display("L1: %0d fills dropped after a write to the pending line", dropped);
-    $display("memory port: %0d reads, %0d writes, %0d bus errors; drains: %0d acknowledged, %0d abandoned",
-             axi.ar_count.sum(), axi.aw_count.sum(), axi.error_count, acks, abandons);
+    $display("memory port: %0d reads, %0d writes, %0d bus errors", axi.ar_count.sum(), axi.aw_count.sum(),
+             axi.error_count);
+    $display("drains: %0d acknowledged, %0d abandoned, %0d flip bounds checked", acks, abandons, bounded);
     $display("model: %0d values checked, %0d bytes, %0d atomics chained", model.checked_reads,
              model.checked_bytes, model.chained_atomics);
     sb.report();

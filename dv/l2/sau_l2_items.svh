@@ -83,6 +83,7 @@ class l2_item;
   longint          first_accept  = -1;
   longint          done_cycle    = -1;
   longint          discard_cycle = -1;
+  longint          entry_floor   = -1;
   longint          beat_index;
   int unsigned     beats_seen;
   line_data_t      rdata;
@@ -90,6 +91,7 @@ class l2_item;
   bit              answered;
   bit              discarded;
   bit              l1_fill;
+  int unsigned     epoch;
   l2_write         write;
 
   function new(int port, logic [4:0] op, logic [31:0] addr, logic size64 = 0,
@@ -118,6 +120,24 @@ class l2_item;
 
   function line_t line();
     return line_of(addr);
+  endfunction
+
+  // Cycle window in which the response entered the output queue or was
+  // discarded, as the ports show it
+  function bit resolved();
+    return answered || discarded;
+  endfunction
+
+  function longint leave_latest();
+    return first_visible >= 0 ? first_visible - 1 : Never;
+  endfunction
+
+  // No response enters its queue before the data-out stage, nor behind more
+  // than a full queue of beats taken later
+  function longint leave_earliest();
+    longint earliest = hs + HitLatency - 1;
+    if (discarded && first_visible < 0) return discard_cycle < earliest ? discard_cycle : earliest;
+    return entry_floor > earliest ? entry_floor : earliest;
   endfunction
 
   function string image();

@@ -40,7 +40,10 @@ class l2_port;
   bit              valid_drive;
   bit              was_in_reset;
   bit              in_reset;
+  longint          reset_start   = -1;
   longint          reset_end     = -1;
+  int unsigned     epoch;
+  bit              epoch_used;
 
   // Responses
   bit              ready_drive   = 1;
@@ -50,6 +53,7 @@ class l2_port;
   int unsigned     low_run;
   l2_item          line_open;
   longint          accepted_beats;
+  longint          recent_accepts [$];
   int unsigned     beats_this_cycle;
 
   // Random traffic
@@ -173,6 +177,8 @@ class l2_port;
     byte_mask_t bytes;
     item.hs       = cycle;
     item.port_key = port_key();
+    item.epoch    = epoch;
+    epoch_used    = 1;
     outstanding[int'(item.tag)] = item;
     issued++;
     if (item.is_store()) stores.push_back(item);
@@ -216,6 +222,7 @@ class l2_port;
     l2_item      item;
     int unsigned beat;
     string       where;
+    longint      floor;
 
     if (rsp.kind == L2_RSP_INV) begin
       invalidations++;
@@ -230,6 +237,9 @@ class l2_port;
 
     beats_this_cycle++;
     accepted_beats++;
+    floor = recent_accepts.size() >= OutBeats ? recent_accepts[0] : -1;
+    recent_accepts.push_back(cycle);
+    if (recent_accepts.size() > OutBeats) void'(recent_accepts.pop_front());
     if (!outstanding.exists(int'(rsp.tag))) begin
       sh.fail($sformatf("port %0d: response beat with tag %0d, which has no request outstanding", id,
                         rsp.tag));
@@ -241,6 +251,7 @@ class l2_port;
 
     if (beat == 0) begin
       item.first_accept = cycle;
+      item.entry_floor  = floor;
       // Error answers never park, so they may pass older requests
       if (item.status == L2_ST_OK) begin
         foreach (outstanding[t]) begin
@@ -336,8 +347,12 @@ class l2_port;
     end
   endfunction
 
-  // Queued and admitted requests alike are lost to the requester
+  // Queued and admitted requests alike are lost to the requester. The reset
+  // epoch moves on only after a handshake in the current one.
   function void port_reset(longint cycle);
+    reset_start = cycle;
+    if (epoch_used) epoch = (epoch + 1) % 4;
+    epoch_used = 0;
     foreach (outstanding[t]) begin
       l2_item item = outstanding[t];
       item.discarded     = 1;
@@ -359,6 +374,8 @@ class l2_port;
     current      = null;
     valid_drive  = 0;
     was_in_reset = 0;
+    epoch        = 0;
+    epoch_used   = 0;
     stores.delete();
     generation++;
   endfunction
