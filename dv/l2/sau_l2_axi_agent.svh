@@ -77,6 +77,7 @@ class l2_axi;
   logic [1:0]        read_error_line  [line_t];
   logic [1:0]        write_error_line [line_t];
   bit                hold_reads;
+  bit                hold_line        [line_t];
   bit                hold_answers;
   longint            extra_delay      [line_t];
 
@@ -86,6 +87,7 @@ class l2_axi;
   longint unsigned   ar_count         [NumBanks];
   longint unsigned   aw_count         [NumBanks];
   longint            ar_cycle_of      [line_t];
+  longint            ar_rise_of       [line_t];
   longint            last_r_cycle     [line_t];
   longint            b_cycle_of       [line_t];
   longint unsigned   r_beats;
@@ -110,6 +112,11 @@ class l2_axi;
     rvalid_drive = 0;
     bvalid_drive = 0;
     last_valid   = 0;
+  endfunction
+
+  function bit read_open(line_t line);
+    foreach (reads[i]) if (reads[i].line == line) return 1;
+    return 0;
   endfunction
 
   function bit write_back_open(line_t line);
@@ -144,6 +151,10 @@ class l2_axi;
     end
     sh.check(!$isunknown(a.arvalid) && !$isunknown(a.awvalid) && !$isunknown(a.wvalid),
              "AXI valid unknown");
+
+    // First cycle of each AR, which may wait for ARREADY
+    if (a.arvalid === 1'b1 && !(last_valid && last.arvalid === 1'b1 && !last.arready))
+      ar_rise_of[line_t'(a.araddr[31:6])] = cycle;
 
     if (a.arvalid === 1'b1 && a.arready) read_address(cycle, a);
     if (a.awvalid === 1'b1 && a.awready) write_address(cycle, a);
@@ -310,7 +321,9 @@ class l2_axi;
     if (r_sel != null && r_sel.beat > 0 && interleave && $urandom_range(3) == 0) r_sel = null;
     if (r_sel == null && !hold_reads) begin
       l2_axi_read ready[$];
-      foreach (reads[i]) if (reads[i].due <= next_cycle) ready.push_back(reads[i]);
+      foreach (reads[i]) begin
+        if (reads[i].due <= next_cycle && !hold_line.exists(reads[i].line)) ready.push_back(reads[i]);
+      end
       foreach (ready[i]) begin
         if (ready[i].beat > 0 && !interleave) begin
           r_sel = ready[i];

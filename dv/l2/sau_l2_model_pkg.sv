@@ -20,6 +20,12 @@ package sau_l2_model_pkg;
   localparam int unsigned HitLatency  = 7;
   localparam int unsigned MissLatency = 9;
 
+  // Miss issue: decision after the handshake, ARVALID after the decision,
+  // and the most cycles from the decision to ARVALID that the plan allows
+  localparam int unsigned DecisionDepth = 4;
+  localparam int unsigned ArAfterDecide = 2;
+  localparam int unsigned ArIssueLimit  = 3;
+
   localparam longint Never = 64'sh3fff_ffff_ffff_ffff;
   localparam longint Past  = -1000;
 

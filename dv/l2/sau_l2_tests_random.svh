@@ -250,6 +250,9 @@ function automatic l2_test create_test(string name, l2_env env);
   l2_test_model_back_to_back      back_to_back;
   l2_test_model_read_behind_fill  read_behind_fill;
   l2_test_model_read_behind_write read_behind_write;
+  l2_test_miss_arvalid            miss_arvalid;
+  l2_test_drain_abandoned_stream  drain_abandoned_stream;
+  l2_test_reset_epochs            reset_epochs;
   case (name)
     "l2_smoke":                   begin smoke = new(env); return smoke; end
     "l2_atomics":                 begin atomics = new(env); return atomics; end
@@ -286,6 +289,9 @@ function automatic l2_test create_test(string name, l2_env env);
     "l2_model_back_to_back":      begin back_to_back = new(env); return back_to_back; end
     "l2_model_read_behind_fill":  begin read_behind_fill = new(env); return read_behind_fill; end
     "l2_model_read_behind_write": begin read_behind_write = new(env); return read_behind_write; end
+    "l2_miss_arvalid":            begin miss_arvalid = new(env); return miss_arvalid; end
+    "l2_drain_abandoned_stream":  begin drain_abandoned_stream = new(env); return drain_abandoned_stream; end
+    "l2_reset_epochs":            begin reset_epochs = new(env); return reset_epochs; end
     default:                      return null;
   endcase
 endfunction
