@@ -383,8 +383,10 @@ bank's unit testbench or a protocol model.
      - Two counts per port, one per drain epoch taken at the handshake. A
        rise flips the epoch and waits for the old count. A write leaves its
        count when performed, answered with an error or discarded. After an
-       abandoned drain the next rise waits for both counts.
-     - ``l2_jl5``, ``l2_drain_idle``
+       abandoned drain the next drain keeps its epoch until the abandoned
+       epoch's count is empty and then flips, so its wait is bounded under
+       any stream of stores.
+     - ``l2_jl5``, ``l2_drain_idle``, ``l2_drain_abandoned_stream``
    * - JL-6
      - Two 1R1W 128 x 64 register files per bank hold 16 Kbit of sharer
        vectors where 8 Kbit are needed.
@@ -421,8 +423,10 @@ bank's unit testbench or a protocol model.
        with a tag that the core has already reused.
      - serious
      - Every admitted request carries its port's reset epoch, and a response
-       from an older epoch is discarded.
-     - ``l2_reset_parked``, ``l2_port_reset``
+       from an older epoch is discarded. The epoch advances only at a reset
+       that follows a handshake, and ready stays low while the next epoch
+       holds a request in flight, so no run of resets reuses an epoch early.
+     - ``l2_reset_parked``, ``l2_port_reset``, ``l2_reset_epochs``
    * - JL-11
      - The synchronization unit's fabric build has 32 drain requesters and
        the L2 has 20 ports, with no mapping.
