@@ -387,7 +387,13 @@ module sau_l2_ingress
     // ------------------------------------------------------------------------
     // Admitted requests are counted per reset epoch until their bank reports
     // them done. The reservation of output beats bounds the total in flight.
+    // A reset moves the port to the next epoch only after a handshake in the
+    // current one, because an epoch without one has nothing in flight. Ready
+    // then keeps the port out of a next epoch that still has requests in
+    // flight, so no run of resets comes back to a busy epoch.
     logic                                 reset_seen_q;
+    logic                                 handed_q;
+    logic                                 epoch_advance;
     logic [ResetEpochW-1:0]               epoch_q;
     logic [  NumEpochs-1:0][ FlightW-1:0] flight_q;
     logic [ResetEpochW-1:0]               epoch_d;
@@ -396,7 +402,8 @@ module sau_l2_ingress
     logic                                 admit_q;
     logic [ResetEpochW-1:0]               admit_epoch_q;
 
-    assign epoch_d = epoch_q + ResetEpochW'(in_reset[p] && !reset_seen_q);
+    assign epoch_advance = in_reset[p] && !reset_seen_q && handed_q;
+    assign epoch_d       = epoch_q + ResetEpochW'(epoch_advance);
 
     // An admission is counted one cycle after its pop, to keep the late pop
     // off the counters. The next count, which ready reads, includes it.
@@ -415,12 +422,14 @@ module sau_l2_ingress
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         reset_seen_q  <= 1'b0;
+        handed_q      <= 1'b0;
         epoch_q       <= '0;
         flight_q      <= '0;
         admit_q       <= 1'b0;
         admit_epoch_q <= '0;
       end else begin
         reset_seen_q  <= in_reset[p];
+        handed_q      <= (handed_q && !epoch_advance) || push;
         epoch_q       <= epoch_d;
         flight_q      <= flight_d;
         admit_q       <= pop[p];
@@ -686,6 +695,42 @@ module sau_l2_ingress
   assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni |-> req_ready_o == '0)
   else $error("ready during the block reset");
 
+  // Requests in flight per port and reset epoch, and handshakes since the
+  // port entered its epoch, counted from the ports alone
+  for (genvar p = 0; p < NumPorts; p++) begin : g_epoch_check
+    int unsigned                   in_flight  [NumEpochs];
+    logic                          handed;
+    logic                          handshake;
+    logic        [ResetEpochW-1:0] last_epoch;
+
+    assign handshake = req_valid_i[p] && req_ready_o[p];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_flight  <= '{default: 0};
+        handed     <= 1'b0;
+        last_epoch <= '0;
+      end else begin
+        last_epoch <= reset_epoch_o[p];
+        for (int unsigned e = 0; e < NumEpochs; e++) begin
+          automatic int unsigned count = in_flight[e];
+
+          if (reserve_o[p] && (reset_epoch_o[p] == ResetEpochW'(e))) begin
+            count++;
+          end
+          for (int unsigned b = 0; b < NumBanks; b++) begin
+            if (done_i[b].valid && (done_i[b].port == PortW'(p)) &&
+                (done_i[b].reset_epoch == ResetEpochW'(e))) begin
+              count--;
+            end
+          end
+          in_flight[e] <= count;
+        end
+        handed <= ((reset_epoch_o[p] == last_epoch) && handed) || handshake;
+      end
+    end
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_props
     assert property (reserve_o[p] |-> room_i[p] >= (reserve_line_o[p] ? RoomW'(LineBeats) : RoomW'(1)))
     else $error("port %0d admitted without room for its response", p);
@@ -700,8 +745,21 @@ module sau_l2_ingress
 
     assert property (in_reset[p] && !g_port[p].reset_seen_q |=> reset_epoch_o[p] == $past(
         reset_epoch_o[p]
-    ) + 1'b1)
-    else $error("port %0d reset epoch did not advance", p);
+    ) + ResetEpochW'($past(
+        g_epoch_check[p].handed
+    )))
+    else $error("port %0d reset epoch moved against the handshakes of its epoch", p);
+
+    assert property (!(in_reset[p] && !g_port[p].reset_seen_q) |=> $stable(reset_epoch_o[p]))
+    else $error("port %0d reset epoch moved outside the first cycle of a reset", p);
+
+    assert property ($changed(
+        reset_epoch_o[p]
+    ) |-> g_epoch_check[p].in_flight[reset_epoch_o[p]] == 0)
+    else $error("port %0d entered a reset epoch with a request in flight", p);
+
+    assert property (req_ready_o[p] |-> g_epoch_check[p].in_flight[reset_epoch_o[p]+1'b1] == 0)
+    else $error("port %0d ready while the epoch after its own has a request in flight", p);
 
     assert property (g_port[p].head_valid_q && !pop[p] && !in_reset[p] |=>
         g_port[p].head_q == $past(
