@@ -43,9 +43,11 @@ module sau_l2_ingress
   output logic           [NumBanks-1:0] new_valid_o,
   output sau_l2_breq_t   [NumBanks-1:0] new_req_o,
   input  logic           [NumBanks-1:0] new_accept_i,
-  input  sau_l2_hazard_t [NumBanks-1:0] hazard_i,
   input  sau_l2_hazard_t [NumBanks-1:0] hazard_next_i,
-  input  sau_l2_done_t   [NumBanks-1:0] done_i
+  input  sau_l2_done_t   [NumBanks-1:0] done_i,
+
+  // Read by assertions only
+  input sau_l2_hazard_t [NumBanks-1:0] hazard_i
 );
 
   // ==========================================================================
@@ -120,6 +122,13 @@ module sau_l2_ingress
     return (Cfg.sets_per_bank > 1) ? addr[PairBit] : 1'b0;
   endfunction
 
+  // A data read at another line of a pair that the bank may write two
+  // cycles earlier
+  function automatic logic hazard_holds(sau_l2_hazard_t hazard, logic ok, logic pair,
+                                        logic [LineAddrW-1:0] line);
+    return hazard.valid && ok && (pair == hazard.pair) && (line != hazard.line);
+  endfunction
+
   // ==========================================================================
   // Configuration checks
   // ==========================================================================
@@ -152,6 +161,7 @@ module sau_l2_ingress
   logic   [NumPorts-1:0]               head_line;
   logic   [NumPorts-1:0]               head_pair;
   logic   [NumPorts-1:0]               head_ok;
+  logic   [NumPorts-1:0][NumBanks-1:0] head_held;
   entry_t [NumPorts-1:0]               head;
 
   assign in_reset   = ~req_rst_ni;
@@ -252,8 +262,10 @@ module sau_l2_ingress
       end
     end
 
+    // The data are written without waiting for the pop. A push that goes to
+    // the head instead leaves the slot free, so the write is harmless.
     always_ff @(posedge clk_i) begin
-      if (ring_push) begin
+      if (push && head_valid_q) begin
         ring_q[write_ptr_q] <= entry_in;
       end
     end
@@ -289,48 +301,60 @@ module sau_l2_ingress
     entry_t                head_d;
     logic                  head_store_d;
     logic   [NumBanks-1:0] head_for_bank_d;
+    logic                  head_line_d;
+    logic                  head_ok_d;
 
-    // The pop arrives late from the bank arbiters, so both next heads are
-    // formed before it and it drives only the final select.
+    // The pop arrives late from the bank arbiters. The heads it chooses
+    // between are formed before it with their decoded flags, so it drives
+    // only the final selects.
+    logic                  ring_used;
     logic   [NumBanks-1:0] entry_for_bank;
     logic   [NumBanks-1:0] ring_for_bank;
+    logic                  entry_line;
+    logic                  ring_line;
+    logic                  entry_ok;
+    logic                  ring_ok;
+
+    assign ring_used  = ring_count_q != '0;
+    assign entry_line = entry_in.op == L2_READ_LINE;
+    assign ring_line  = ring_head.op == L2_READ_LINE;
+    assign entry_ok   = entry_in.status == L2_ST_OK;
+    assign ring_ok    = ring_head.status == L2_ST_OK;
 
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank_flag
       assign entry_for_bank[b] = bank_of(entry_in.addr) == BankW'(b);
       assign ring_for_bank[b]  = bank_of(ring_head.addr) == BankW'(b);
     end
 
-    always_comb begin
-      head_load    = 1'b0;
-      head_valid_d = head_valid_q;
-      head_d       = head_q;
-      head_store_d = head_store_q;
-      if (pop[p] && (ring_count_q != '0)) begin
-        head_load    = 1'b1;
-        head_d       = ring_head;
-        head_store_d = ring_head_store;
-      end else if ((pop[p] || !head_valid_q) && push) begin
-        head_load    = 1'b1;
-        head_valid_d = 1'b1;
-        head_d       = entry_in;
-        head_store_d = is_store_in;
-      end else if (pop[p]) begin
-        head_valid_d = 1'b0;
-      end
-    end
+    // Next head after a pop
+    logic                  popped_load;
+    entry_t                popped_head;
+    logic                  popped_store;
+    logic   [NumBanks-1:0] popped_for_bank;
+    logic                  popped_line;
+    logic                  popped_ok;
 
-    // Bank flags of the next head, chosen from flags decoded per source so
-    // the pop meets only a narrow select
-    always_comb begin
-      head_for_bank_d = head_for_bank_q;
-      if (pop[p] && (ring_count_q != '0)) begin
-        head_for_bank_d = ring_for_bank;
-      end else if ((pop[p] || !head_valid_q) && push) begin
-        head_for_bank_d = entry_for_bank;
-      end else if (pop[p]) begin
-        head_for_bank_d = '0;
-      end
-    end
+    assign popped_load     = ring_used || push;
+    assign popped_head     = ring_used ? ring_head : entry_in;
+    assign popped_store    = ring_used ? ring_head_store : is_store_in;
+    assign popped_for_bank = ring_used ? ring_for_bank : (push ? entry_for_bank : '0);
+    assign popped_line     = ring_used ? ring_line : entry_line;
+    assign popped_ok       = ring_used ? ring_ok : entry_ok;
+
+    // Next head without a pop
+    logic                kept_load;
+    logic [NumBanks-1:0] kept_for_bank;
+
+    assign kept_load       = !head_valid_q && push;
+    assign kept_for_bank   = kept_load ? entry_for_bank : head_for_bank_q;
+
+    assign head_load       = pop[p] ? popped_load : kept_load;
+    assign head_valid_d    = pop[p] ? popped_load : (head_valid_q || push);
+    assign head_d          = pop[p] ? popped_head : entry_in;
+    assign head_store_d    = pop[p] ? popped_store : is_store_in;
+    assign head_for_bank_d = pop[p] ? popped_for_bank : kept_for_bank;
+    assign head_line_d     = pop[p] ? popped_line : entry_line;
+    assign head_ok_d       = pop[p] ? popped_ok : entry_ok;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -354,9 +378,53 @@ module sau_l2_ingress
     always_ff @(posedge clk_i) begin
       if (head_load) begin
         head_q      <= head_d;
-        head_line_q <= head_d.op == L2_READ_LINE;
+        head_line_q <= head_line_d;
         head_pair_q <= pair_of(head_d.addr);
-        head_ok_q   <= head_d.status == L2_ST_OK;
+        head_ok_q   <= head_ok_d;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Data hazard hold
+    // ------------------------------------------------------------------------
+    // The hold is registered for the head of the next cycle against the
+    // tag-read stage's hazard, which the compare stage carries in that
+    // cycle. Each possible next head is compared, and the late pop only
+    // picks one of the results.
+    logic [LineAddrW-1:0] head_line_addr;
+    logic [LineAddrW-1:0] ring_line_addr;
+    logic [LineAddrW-1:0] entry_line_addr;
+    logic [ NumBanks-1:0] held_stay;
+    logic [ NumBanks-1:0] held_ring;
+    logic [ NumBanks-1:0] held_entry;
+    logic [ NumBanks-1:0] held_popped;
+    logic [ NumBanks-1:0] held_kept;
+    logic [ NumBanks-1:0] held_d;
+    logic [ NumBanks-1:0] held_q;
+
+    assign head_line_addr  = head_q.addr[L2AddrW-1:LineOffW];
+    assign ring_line_addr  = ring_head.addr[L2AddrW-1:LineOffW];
+    assign entry_line_addr = entry_in.addr[L2AddrW-1:LineOffW];
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_hold
+      assign held_stay[b] = hazard_holds(hazard_next_i[b], head_ok_q, head_pair_q, head_line_addr);
+      assign held_ring[b] = hazard_holds(
+          hazard_next_i[b], ring_ok, pair_of(ring_head.addr), ring_line_addr
+      );
+      assign held_entry[b] = hazard_holds(
+          hazard_next_i[b], entry_ok, pair_of(entry_in.addr), entry_line_addr
+      );
+    end
+
+    assign held_popped = (ring_count_q != '0) ? held_ring : held_entry;
+    assign held_kept   = (!head_valid_q && push) ? held_entry : held_stay;
+    assign held_d      = pop[p] ? held_popped : held_kept;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q <= '0;
+      end else begin
+        held_q <= held_d;
       end
     end
 
@@ -365,6 +433,7 @@ module sau_l2_ingress
     assign head_line[p]     = head_line_q;
     assign head_pair[p]     = head_pair_q;
     assign head_ok[p]       = head_ok_q;
+    assign head_held[p]     = held_q;
 
     // ------------------------------------------------------------------------
     // Queue discards
@@ -477,7 +546,6 @@ module sau_l2_ingress
   // reset hands the grant to it. Only when both are in reset does the bank
   // go without a new request for that cycle.
   logic [NumPorts-1:0]               room_ok;
-  logic [NumBanks-1:0][NumPorts-1:0] held;
   logic [NumBanks-1:0][NumPorts-1:0] request;
   logic [NumBanks-1:0][NumPorts-1:0] grant;
   logic [NumBanks-1:0]               admit;
@@ -489,9 +557,7 @@ module sau_l2_ingress
 
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        held[b][p] = hazard_i[b].valid && head_ok[p] && (head_pair[p] == hazard_i[b].pair)
-            && (head[p].addr[L2AddrW-1:LineOffW] != hazard_i[b].line);
-        request[b][p] = head_for_bank[p][b] && room_ok[p] && !held[b][p];
+        request[b][p] = head_for_bank[p][b] && room_ok[p] && !head_held[p][b];
       end
     end
   end
@@ -631,13 +697,39 @@ module sau_l2_ingress
     assign bad_grant_bank[p] = !$onehot0(granted);
   end
 
+  // The hold as the rule states it, from the compare stage's own hazard.
+  // The registered copy is judged only where its inputs are known, because
+  // the simulator of record starts the queue heads from unknown values.
+  logic [NumPorts-1:0]               head_valid;
+  logic [NumBanks-1:0][NumPorts-1:0] held_direct;
+  logic [NumBanks-1:0]               bad_held_copy;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_head_valid
+    assign head_valid[p] = g_port[p].head_valid_q;
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bad_held_copy[b] = 1'b0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        held_direct[b][p] =
+            hazard_holds(hazard_i[b], head_ok[p], head_pair[p], head[p].addr[L2AddrW-1:LineOffW]);
+        if (head_valid[p] && !$isunknown(
+                {hazard_i[b], head_ok[p], head_pair[p], head[p].addr, head_held[p][b]}
+            )) begin
+          bad_held_copy[b] = bad_held_copy[b] || (head_held[p][b] != held_direct[b][p]);
+        end
+      end
+    end
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
     assign bad_grant[b] = !$onehot0(
         grant[b]
     ) || ((grant[b] & ~request[b]) != '0) || ((grant[b] & in_reset) != '0) ||
         (((request[b] & ~in_reset) != '0) && (grant[b] == '0) &&
          !(g_bank[b].winner_reset && g_bank[b].runner_up_reset));
-    assign bad_held[b] = (grant[b] & held[b]) != '0;
+    assign bad_held[b] = (grant[b] & held_direct[b]) != '0;
     always_comb begin
       bad_port[b] = 1'b0;
       for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -682,6 +774,9 @@ module sau_l2_ingress
 
   assert property (bad_held == '0)
   else $error("candidate admitted while held by the data hazard: %h", bad_held);
+
+  assert property (bad_held_copy == '0)
+  else $error("registered hazard hold differs from the compare stage's hazard: %h", bad_held_copy);
 
   assert property (bad_port == '0)
   else $error("candidate carries another port: %h", bad_port);
