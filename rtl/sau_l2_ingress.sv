@@ -54,9 +54,7 @@ module sau_l2_ingress
   // Sizes
   // ==========================================================================
   localparam int unsigned Depth = Cfg.port_queue_depth;
-  localparam int unsigned RingDepth = Depth - 1;
-  localparam int unsigned RingPtrW = (RingDepth > 1) ? $clog2(RingDepth) : 1;
-  localparam int unsigned RingCountW = $clog2(RingDepth + 1);
+  localparam int unsigned QueuePtrW = $clog2(Depth);
   localparam int unsigned QueueCountW = $clog2(Depth + 1);
   localparam int unsigned BankBits = l2_bank_bits(NumBanks);
   localparam int unsigned PairBit = BankLsb + BankBits;
@@ -152,9 +150,9 @@ module sau_l2_ingress
   // ==========================================================================
   // Port queues
   // ==========================================================================
-  // Each queue is a head register and a ring of Depth - 1 entries behind it.
-  // The head feeds the bank arbiters straight from flops, and its bank,
-  // line size, pair bit and error flag are decoded on the way in.
+  // Each queue is a ring of Depth entries, and its head is the entry at the
+  // read pointer. A pop moves the pointer and loads a few registered flags
+  // of the next head, so the late pop never meets the wide entry fields.
   logic   [NumPorts-1:0]               pop;
   logic   [NumPorts-1:0]               in_reset;
   logic   [NumPorts-1:0][NumBanks-1:0] head_for_bank;
@@ -206,182 +204,140 @@ module sau_l2_ingress
     assign store_hs_o[p] = push && is_store_in;
 
     // ------------------------------------------------------------------------
-    // Ring behind the head
+    // Queue
     // ------------------------------------------------------------------------
-    entry_t [ RingDepth-1:0] ring_q;
-    logic   [ RingDepth-1:0] ring_valid_q;
-    logic   [ RingDepth-1:0] ring_store_q;
-    logic   [ RingDepth-1:0] ring_epoch_q;
-    logic   [  RingPtrW-1:0] read_ptr_q;
-    logic   [  RingPtrW-1:0] write_ptr_q;
-    logic   [RingCountW-1:0] ring_count_q;
-    logic                    head_valid_q;
-    logic                    ring_push;
-    logic                    ring_pop;
+    entry_t [      Depth-1:0] queue_q;
+    logic   [      Depth-1:0] queue_valid_q;
+    logic   [      Depth-1:0] queue_store_q;
+    logic   [      Depth-1:0] queue_epoch_q;
+    logic   [  QueuePtrW-1:0] read_ptr_q;
+    logic   [  QueuePtrW-1:0] write_ptr_q;
+    logic   [QueueCountW-1:0] count_q;
+    logic   [  QueuePtrW-1:0] second_ptr;
+    logic                     head_valid;
+    logic                     second_valid;
+    logic   [QueueCountW-1:0] count_kept;
+    logic   [QueueCountW-1:0] count_popped;
 
-    function automatic logic [RingPtrW-1:0] next_ptr(logic [RingPtrW-1:0] ptr);
-      return (ptr == RingPtrW'(RingDepth - 1)) ? '0 : ptr + 1'b1;
+    function automatic logic [QueuePtrW-1:0] next_ptr(logic [QueuePtrW-1:0] ptr);
+      return (ptr == QueuePtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
     endfunction
 
-    // A push goes to the head when the head is empty or leaves with nothing
-    // behind it. Both next counts are formed ahead of the late pop.
-    logic [RingCountW-1:0] ring_count_stay;
-    logic [RingCountW-1:0] ring_count_popped;
-
-    assign ring_count_stay = ring_count_q + RingCountW'(push && head_valid_q);
-    assign ring_count_popped = (ring_count_q != '0) ? ring_count_q + RingCountW'(push) - 1'b1 : '0;
-
-    assign ring_pop = pop[p] && (ring_count_q != '0);
-    assign ring_push = push && head_valid_q && !(pop[p] && (ring_count_q == '0));
+    assign second_ptr   = next_ptr(read_ptr_q);
+    assign head_valid   = count_q != '0;
+    assign second_valid = count_q > QueueCountW'(1);
+    assign count_kept   = count_q + QueueCountW'(push);
+    assign count_popped = count_kept - 1'b1;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ring_valid_q <= '0;
-        ring_store_q <= '0;
-        ring_epoch_q <= '0;
-        read_ptr_q   <= '0;
-        write_ptr_q  <= '0;
-        ring_count_q <= '0;
+        queue_valid_q <= '0;
+        queue_store_q <= '0;
+        queue_epoch_q <= '0;
+        read_ptr_q    <= '0;
+        write_ptr_q   <= '0;
+        count_q       <= '0;
       end else if (in_reset[p]) begin
-        ring_valid_q <= '0;
-        read_ptr_q   <= '0;
-        write_ptr_q  <= '0;
-        ring_count_q <= '0;
+        queue_valid_q <= '0;
+        read_ptr_q    <= '0;
+        write_ptr_q   <= '0;
+        count_q       <= '0;
       end else begin
-        if (ring_pop) begin
-          ring_valid_q[read_ptr_q] <= 1'b0;
-          read_ptr_q               <= next_ptr(read_ptr_q);
+        if (pop[p]) begin
+          queue_valid_q[read_ptr_q] <= 1'b0;
+          read_ptr_q                <= second_ptr;
         end
-        if (ring_push) begin
-          ring_valid_q[write_ptr_q] <= 1'b1;
-          ring_store_q[write_ptr_q] <= is_store_in;
-          ring_epoch_q[write_ptr_q] <= drain_epoch_i[p];
-          write_ptr_q               <= next_ptr(write_ptr_q);
+        if (push) begin
+          queue_valid_q[write_ptr_q] <= 1'b1;
+          queue_store_q[write_ptr_q] <= is_store_in;
+          queue_epoch_q[write_ptr_q] <= drain_epoch_i[p];
+          write_ptr_q                <= next_ptr(write_ptr_q);
         end
-        ring_count_q <= pop[p] ? ring_count_popped : ring_count_stay;
+        count_q <= pop[p] ? count_popped : count_kept;
       end
     end
 
-    // The data are written without waiting for the pop. A push that goes to
-    // the head instead leaves the slot free, so the write is harmless.
     always_ff @(posedge clk_i) begin
-      if (push && head_valid_q) begin
-        ring_q[write_ptr_q] <= entry_in;
+      if (push) begin
+        queue_q[write_ptr_q] <= entry_in;
       end
     end
 
-    // Oldest ring entry, selected over the used entries only
-    entry_t ring_head;
-    logic   ring_head_store;
+    // Head and the entry behind it
+    entry_t head_entry;
+    entry_t second_entry;
 
     always_comb begin
-      ring_head       = '0;
-      ring_head_store = 1'b0;
-      for (int unsigned i = 0; i < RingDepth; i++) begin
-        if (read_ptr_q == RingPtrW'(i)) begin
-          ring_head       = ring_head | ring_q[i];
-          ring_head_store = ring_head_store | ring_store_q[i];
+      head_entry   = '0;
+      second_entry = '0;
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (read_ptr_q == QueuePtrW'(i)) begin
+          head_entry = head_entry | queue_q[i];
+        end
+        if (second_ptr == QueuePtrW'(i)) begin
+          second_entry = second_entry | queue_q[i];
         end
       end
     end
 
     // ------------------------------------------------------------------------
-    // Head
+    // Head flags
     // ------------------------------------------------------------------------
-    logic   [NumBanks-1:0] head_for_bank_q;
-    logic                  head_store_q;
-    logic                  head_epoch_q;
-    entry_t                head_q;
-    logic                  head_line_q;
-    logic                  head_pair_q;
-    logic                  head_ok_q;
+    // The flags that the bank arbiters read are registered for the head of
+    // the next cycle. Each source is decoded ahead of the late pop, which
+    // drives only the final select of a few bits.
+    logic [NumBanks-1:0] head_for_bank_q;
+    logic                head_line_q;
+    logic                head_ok_q;
 
-    logic                  head_load;
-    logic                  head_valid_d;
-    entry_t                head_d;
-    logic                  head_store_d;
-    logic   [NumBanks-1:0] head_for_bank_d;
-    logic                  head_line_d;
-    logic                  head_ok_d;
+    logic [NumBanks-1:0] entry_for_bank;
+    logic [NumBanks-1:0] second_for_bank;
+    logic                entry_line;
+    logic                second_line;
+    logic                entry_ok;
+    logic                second_ok;
 
-    // The pop arrives late from the bank arbiters. The heads it chooses
-    // between are formed before it with their decoded flags, so it drives
-    // only the final selects.
-    logic                  ring_used;
-    logic   [NumBanks-1:0] entry_for_bank;
-    logic   [NumBanks-1:0] ring_for_bank;
-    logic                  entry_line;
-    logic                  ring_line;
-    logic                  entry_ok;
-    logic                  ring_ok;
-
-    assign ring_used  = ring_count_q != '0;
-    assign entry_line = entry_in.op == L2_READ_LINE;
-    assign ring_line  = ring_head.op == L2_READ_LINE;
-    assign entry_ok   = entry_in.status == L2_ST_OK;
-    assign ring_ok    = ring_head.status == L2_ST_OK;
+    assign entry_line  = entry_in.op == L2_READ_LINE;
+    assign second_line = second_entry.op == L2_READ_LINE;
+    assign entry_ok    = entry_in.status == L2_ST_OK;
+    assign second_ok   = second_entry.status == L2_ST_OK;
 
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank_flag
-      assign entry_for_bank[b] = bank_of(entry_in.addr) == BankW'(b);
-      assign ring_for_bank[b]  = bank_of(ring_head.addr) == BankW'(b);
+      assign entry_for_bank[b]  = bank_of(entry_in.addr) == BankW'(b);
+      assign second_for_bank[b] = bank_of(second_entry.addr) == BankW'(b);
     end
 
     // Next head after a pop
-    logic                  popped_load;
-    entry_t                popped_head;
-    logic                  popped_store;
-    logic   [NumBanks-1:0] popped_for_bank;
-    logic                  popped_line;
-    logic                  popped_ok;
+    logic [NumBanks-1:0] popped_for_bank;
+    logic                popped_line;
+    logic                popped_ok;
 
-    assign popped_load     = ring_used || push;
-    assign popped_head     = ring_used ? ring_head : entry_in;
-    assign popped_store    = ring_used ? ring_head_store : is_store_in;
-    assign popped_for_bank = ring_used ? ring_for_bank : (push ? entry_for_bank : '0);
-    assign popped_line     = ring_used ? ring_line : entry_line;
-    assign popped_ok       = ring_used ? ring_ok : entry_ok;
+    assign popped_for_bank = second_valid ? second_for_bank : (push ? entry_for_bank : '0);
+    assign popped_line     = second_valid ? second_line : entry_line;
+    assign popped_ok       = second_valid ? second_ok : entry_ok;
 
     // Next head without a pop
-    logic                kept_load;
     logic [NumBanks-1:0] kept_for_bank;
+    logic                kept_line;
+    logic                kept_ok;
 
-    assign kept_load       = !head_valid_q && push;
-    assign kept_for_bank   = kept_load ? entry_for_bank : head_for_bank_q;
-
-    assign head_load       = pop[p] ? popped_load : kept_load;
-    assign head_valid_d    = pop[p] ? popped_load : (head_valid_q || push);
-    assign head_d          = pop[p] ? popped_head : entry_in;
-    assign head_store_d    = pop[p] ? popped_store : is_store_in;
-    assign head_for_bank_d = pop[p] ? popped_for_bank : kept_for_bank;
-    assign head_line_d     = pop[p] ? popped_line : entry_line;
-    assign head_ok_d       = pop[p] ? popped_ok : entry_ok;
+    assign kept_for_bank = head_valid ? head_for_bank_q : (push ? entry_for_bank : '0);
+    assign kept_line     = head_valid ? head_line_q : entry_line;
+    assign kept_ok       = head_valid ? head_ok_q : entry_ok;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        head_valid_q    <= 1'b0;
         head_for_bank_q <= '0;
-        head_store_q    <= 1'b0;
-        head_epoch_q    <= 1'b0;
       end else if (in_reset[p]) begin
-        head_valid_q    <= 1'b0;
         head_for_bank_q <= '0;
       end else begin
-        head_valid_q    <= head_valid_d;
-        head_for_bank_q <= head_for_bank_d;
-        if (head_load) begin
-          head_store_q <= head_store_d;
-          head_epoch_q <= head_d.drain_epoch;
-        end
+        head_for_bank_q <= pop[p] ? popped_for_bank : kept_for_bank;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (head_load) begin
-        head_q      <= head_d;
-        head_line_q <= head_line_d;
-        head_pair_q <= pair_of(head_d.addr);
-        head_ok_q   <= head_ok_d;
-      end
+      head_line_q <= pop[p] ? popped_line : kept_line;
+      head_ok_q   <= pop[p] ? popped_ok : kept_ok;
     end
 
     // ------------------------------------------------------------------------
@@ -392,46 +348,46 @@ module sau_l2_ingress
     // cycle. Each possible next head is compared, and the late pop only
     // picks one of the results.
     logic [LineAddrW-1:0] head_line_addr;
-    logic [LineAddrW-1:0] ring_line_addr;
+    logic [LineAddrW-1:0] second_line_addr;
     logic [LineAddrW-1:0] entry_line_addr;
     logic [ NumBanks-1:0] held_stay;
-    logic [ NumBanks-1:0] held_ring;
+    logic [ NumBanks-1:0] held_second;
     logic [ NumBanks-1:0] held_entry;
     logic [ NumBanks-1:0] held_popped;
     logic [ NumBanks-1:0] held_kept;
-    logic [ NumBanks-1:0] held_d;
     logic [ NumBanks-1:0] held_q;
 
-    assign head_line_addr  = head_q.addr[L2AddrW-1:LineOffW];
-    assign ring_line_addr  = ring_head.addr[L2AddrW-1:LineOffW];
-    assign entry_line_addr = entry_in.addr[L2AddrW-1:LineOffW];
+    assign head_line_addr   = head_entry.addr[L2AddrW-1:LineOffW];
+    assign second_line_addr = second_entry.addr[L2AddrW-1:LineOffW];
+    assign entry_line_addr  = entry_in.addr[L2AddrW-1:LineOffW];
 
     for (genvar b = 0; b < NumBanks; b++) begin : g_hold
-      assign held_stay[b] = hazard_holds(hazard_next_i[b], head_ok_q, head_pair_q, head_line_addr);
-      assign held_ring[b] = hazard_holds(
-          hazard_next_i[b], ring_ok, pair_of(ring_head.addr), ring_line_addr
+      assign held_stay[b] = hazard_holds(
+          hazard_next_i[b], head_ok_q, pair_of(head_entry.addr), head_line_addr
+      );
+      assign held_second[b] = hazard_holds(
+          hazard_next_i[b], second_ok, pair_of(second_entry.addr), second_line_addr
       );
       assign held_entry[b] = hazard_holds(
           hazard_next_i[b], entry_ok, pair_of(entry_in.addr), entry_line_addr
       );
     end
 
-    assign held_popped = (ring_count_q != '0) ? held_ring : held_entry;
-    assign held_kept   = (!head_valid_q && push) ? held_entry : held_stay;
-    assign held_d      = pop[p] ? held_popped : held_kept;
+    assign held_popped = second_valid ? held_second : held_entry;
+    assign held_kept   = head_valid ? held_stay : held_entry;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         held_q <= '0;
       end else begin
-        held_q <= held_d;
+        held_q <= pop[p] ? held_popped : held_kept;
       end
     end
 
     assign head_for_bank[p] = head_for_bank_q;
-    assign head[p]          = head_q;
+    assign head[p]          = head_entry;
     assign head_line[p]     = head_line_q;
-    assign head_pair[p]     = head_pair_q;
+    assign head_pair[p]     = pair_of(head_entry.addr);
     assign head_ok[p]       = head_ok_q;
     assign head_held[p]     = held_q;
 
@@ -442,10 +398,9 @@ module sau_l2_ingress
       for (int unsigned e = 0; e < 2; e++) begin
         discard_o[p][e] = '0;
         if (in_reset[p]) begin
-          discard_o[p][e] = DiscardW'(head_valid_q && head_store_q && (head_epoch_q == e[0]));
-          for (int unsigned i = 0; i < RingDepth; i++) begin
-            discard_o[p][e] += DiscardW'(ring_valid_q[i] && ring_store_q[i]
-                                         && (ring_epoch_q[i] == e[0]));
+          for (int unsigned i = 0; i < Depth; i++) begin
+            discard_o[p][e] += DiscardW'(queue_valid_q[i] && queue_store_q[i]
+                                         && (queue_epoch_q[i] == e[0]));
           end
         end
       end
@@ -514,16 +469,14 @@ module sau_l2_ingress
     // Ready is registered from the next queue fill and the in-flight count
     // of the epoch that the next port reset would enter, and then gated by
     // the port reset level.
-    logic                   ready_q;
-    logic [QueueCountW-1:0] count_stay;
-    logic                   room_d;
-    logic                   epoch_free_d;
+    logic ready_q;
+    logic room_d;
+    logic epoch_free_d;
 
     // A pop frees exactly one entry, and the epoch after the next one never
     // gains an admission in this cycle, so neither compare waits for the pop.
-    assign count_stay   = QueueCountW'(head_valid_q) + QueueCountW'(ring_count_q) + QueueCountW'(push);
-    assign room_d       = in_reset[p] || (pop[p] ? (count_stay <= QueueCountW'(Depth))
-                                                 : (count_stay < QueueCountW'(Depth)));
+    assign room_d       = in_reset[p] || (pop[p] ? (count_kept <= QueueCountW'(Depth))
+                                                 : (count_kept < QueueCountW'(Depth)));
     assign epoch_free_d = flight_d[epoch_d+1'b1] == '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -669,6 +622,7 @@ module sau_l2_ingress
   // Each bit flags one port or bank.
   logic [NumPorts-1:0] bad_pop;
   logic [NumPorts-1:0] bad_count;
+  logic [NumPorts-1:0] bad_flags;
   logic [NumPorts-1:0] bad_flight;
   logic [NumPorts-1:0] bad_grant_bank;
   logic [NumBanks-1:0] bad_grant;
@@ -689,10 +643,14 @@ module sau_l2_ingress
                            < 32'(g_port[p].done_count[e]);
     end
 
-    assign bad_pop[p] = pop[p] && (!g_port[p].head_valid_q || in_reset[p]);
-    assign bad_count[p] = 32'(g_port[p].head_valid_q) + 32'(g_port[p].ring_count_q) > Depth
-                       || (g_port[p].ring_count_q != '0 && !g_port[p].head_valid_q)
-                       || (g_port[p].ring_valid_q != '0) != (g_port[p].ring_count_q != '0);
+    assign bad_pop[p] = pop[p] && (!g_port[p].head_valid || in_reset[p]);
+    assign bad_count[p] = 32'(g_port[p].count_q) > Depth || 32'($countones(
+        g_port[p].queue_valid_q
+    )) != 32'(g_port[p].count_q);
+    assign bad_flags[p] = g_port[p].head_valid ? (head_for_bank[p] != (NumBanks'(1) << bank_of(
+        head[p].addr
+    ))) || (head_line[p] != (head[p].op == L2_READ_LINE)) ||
+        (head_ok[p] != (head[p].status == L2_ST_OK)) : (head_for_bank[p] != '0);
     assign bad_flight[p] = flight_low != '0;
     assign bad_grant_bank[p] = !$onehot0(granted);
   end
@@ -705,7 +663,7 @@ module sau_l2_ingress
   logic [NumBanks-1:0]               bad_held_copy;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_head_valid
-    assign head_valid[p] = g_port[p].head_valid_q;
+    assign head_valid[p] = g_port[p].head_valid;
   end
 
   always_comb begin
@@ -744,6 +702,9 @@ module sau_l2_ingress
   assert property (bad_count == '0)
   else $error("queue count out of range: %h", bad_count);
 
+  assert property (bad_flags == '0)
+  else $error("registered head flags differ from the head entry: %h", $sampled(bad_flags));
+
   assert property (bad_flight == '0)
   else $error("request done that was not in flight: %h", bad_flight);
 
@@ -776,7 +737,13 @@ module sau_l2_ingress
   else $error("candidate admitted while held by the data hazard: %h", bad_held);
 
   assert property (bad_held_copy == '0)
-  else $error("registered hazard hold differs from the compare stage's hazard: %h", bad_held_copy);
+  else
+    $error(
+        "registered hazard hold differs from the compare stage's hazard: %h",
+        $sampled(
+            bad_held_copy
+        )
+    );
 
   assert property (bad_port == '0)
   else $error("candidate carries another port: %h", bad_port);
@@ -830,12 +797,12 @@ module sau_l2_ingress
     assert property (reserve_o[p] |-> room_i[p] >= (reserve_line_o[p] ? RoomW'(LineBeats) : RoomW'(1)))
     else $error("port %0d admitted without room for its response", p);
 
-    assert property (!in_reset[p] |=> 32'(g_port[p].head_valid_q) + 32'(g_port[p].ring_count_q) == $past(
-        32'(g_port[p].head_valid_q) + 32'(g_port[p].ring_count_q) + 32'(g_port[p].push) - 32'(pop[p])
+    assert property (!in_reset[p] |=> 32'(g_port[p].count_q) == $past(
+        32'(g_port[p].count_q) + 32'(g_port[p].push) - 32'(pop[p])
     ))
     else $error("port %0d request lost or duplicated in its queue", p);
 
-    assert property (in_reset[p] |=> !g_port[p].head_valid_q && g_port[p].ring_count_q == '0)
+    assert property (in_reset[p] |=> g_port[p].count_q == '0 && g_port[p].queue_valid_q == '0)
     else $error("port %0d queue not emptied by its reset", p);
 
     assert property (in_reset[p] && !g_port[p].reset_seen_q |=> reset_epoch_o[p] == $past(
@@ -856,10 +823,7 @@ module sau_l2_ingress
     assert property (req_ready_o[p] |-> g_epoch_check[p].in_flight[reset_epoch_o[p]+1'b1] == 0)
     else $error("port %0d ready while the epoch after its own has a request in flight", p);
 
-    assert property (g_port[p].head_valid_q && !pop[p] && !in_reset[p] |=>
-        g_port[p].head_q == $past(
-        g_port[p].head_q
-    ))
+    assert property (g_port[p].head_valid && !pop[p] && !in_reset[p] |=> head[p] == $past(head[p]))
     else $error("port %0d head changed without a pop", p);
   end
 `endif
