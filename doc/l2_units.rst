@@ -68,14 +68,21 @@ Port                     Dir    Type                     Meaning
 ``new_valid_o``          out    ``[B]``                  bank candidate valid
 ``new_req_o``            out    ``sau_l2_breq_t [B]``    bank candidate
 ``new_accept_i``         in     ``[B]``                  the bank admits a candidate this cycle; independent of ``new_valid_o``
-``hazard_i``             in     ``sau_l2_hazard_t [B]``  data hazard: hold candidates of this pair at another line
 ``hazard_next_i``        in     ``sau_l2_hazard_t [B]``  the data hazard that ``hazard_i`` carries in the next cycle
 ``done_i``               in     ``sau_l2_done_t [B]``    requests ended in each bank, for the epoch counts
+``hazard_i``             in     ``sau_l2_hazard_t [B]``  data hazard of the compare stage, read by assertions only
 =======================  =====  =======================  =====================================================
 
 The checks of section 3.5 of the specification are made as the request
 enters its queue, and their status travels in ``sau_l2_breq_t.status``. An
 error request is never held by the hazard.
+
+The hold of each head is read from a register. It is formed one cycle
+ahead from ``hazard_next_i`` for the head that the queue will have, which
+keeps the bank's hazard off every path into the round robin. This relies on
+``hazard_next_i`` being equal to ``hazard_i`` of the next cycle, and an
+assertion compares the registered hold with the hold formed from
+``hazard_i``.
 
 2.2 Bank
 --------
@@ -512,14 +519,34 @@ Write-back answer                                      6 or more cycles after th
 7.1 Ingress
 -----------
 
-Each port queue is a head register with ``port_queue_depth − 1`` entries
-behind it. The head's bank, line size, pair bit and error flag are decoded
-as the request enters, so each bank's round robin starts from flops. A
-bank's round-robin pointer moves past a port only when that port's
-candidate is admitted. The in-flight count of a reset epoch runs from a
-request's admission to its ``done_i``. The port resets arrive late in the
+Each port queue is a ring of ``port_queue_depth`` entries, and its head
+is the entry at the read pointer. The bank arbiters read registered flags
+of the head (its bank, line size and error flag, and the hold of each bank)
+instead of the entry. A bank's round-robin pointer moves past a port only
+when that port's candidate is admitted. The port resets arrive late in the
 cycle, so each bank's search also finds the runner-up, which takes the grant
 when the winner is in reset.
+
+The pop comes from ``new_accept_i`` late in the cycle. It moves the read
+pointer and selects the next value of each head flag, and it never reaches
+the wide fields of an entry. The flags are decoded ahead of the pop for the
+entry behind the head and for the arriving request, which becomes the head
+when it enters an empty queue or one whose only entry is popped.
+
+The hold bits are formed the same way. In every cycle the head, the entry
+behind it and the arriving request are each compared with
+``hazard_next_i``, and the pop picks the result for the head of the next
+cycle. The registered bit then equals the hold that section 6.7 of the
+specification gives for that head against the compare stage.
+
+The in-flight count of a reset epoch runs from a request's admission to
+its ``done_i``. A flag set by a handshake and cleared by an epoch change
+records whether the port has handed over a request in its current epoch.
+The epoch advances in the first cycle of a reset only while the flag is
+set. ``req_ready_o`` is registered from the next in-flight count of the
+epoch after the current one and is high only while that count is zero.
+A handshake therefore leaves the next epoch empty, and no reset enters an
+epoch with a request in flight.
 
 The ingress makes the choices below where the specification leaves the
 outcome open.
@@ -532,6 +559,7 @@ First cycle after ``rst_ni`` rises                    ``req_ready_o`` low, and f
 ``keep`` on a ``WRITE`` from an accelerator           cleared before the bank sees it
 ``WRITE`` or atomic answered with an error            counted by ``store_hs_o``, so its ``done_o.store`` must be set
 Winner and runner-up of a bank both in reset          no new request admitted by that bank in that cycle
+Request handed over, then discarded by a port reset   counts as handed over, so that reset advances the epoch
 ====================================================  ==============================================================
 
 7.2 Responses
