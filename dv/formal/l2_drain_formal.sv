@@ -5,19 +5,19 @@
 module sau_l2_drain_formal
   import sau_l2_pkg::*;
 #(
-  parameter sau_l2_cfg_t Cfg = L2FormalCfg,
+    parameter sau_l2_cfg_t Cfg = L2FormalCfg,
 
-  localparam int unsigned NumPorts = Cfg.num_ports,
-  localparam int unsigned NumBanks = Cfg.num_banks,
-  localparam int unsigned DiscardW = 3
+    localparam int unsigned NumPorts = Cfg.num_ports,
+    localparam int unsigned NumBanks = Cfg.num_banks,
+    localparam int unsigned DiscardW = 3
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic         [NumPorts-1:0]                    drain_req_i,
-  input logic         [NumPorts-1:0]                    store_hs_i,
-  input sau_l2_done_t [NumBanks-1:0]                    done_i,
-  input logic         [NumPorts-1:0][1:0][DiscardW-1:0] discard_i
+    input logic         [NumPorts-1:0]                    drain_req_i,
+    input logic         [NumPorts-1:0]                    store_hs_i,
+    input sau_l2_done_t [NumBanks-1:0]                    done_i,
+    input logic         [NumPorts-1:0][1:0][DiscardW-1:0] discard_i
 );
 
   // Stores of one port are queued or hold reserved output beats
@@ -47,16 +47,16 @@ module sau_l2_drain_formal
   logic [NumPorts-1:0] drain_epoch;
 
   sau_l2_drain #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_drain (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .drain_req_i  (drain_req_i),
-    .drain_ack_o  (drain_ack),
-    .drain_epoch_o(drain_epoch),
-    .store_hs_i   (store_hs_i),
-    .done_i       (done_i),
-    .discard_i    (discard_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .drain_req_i  (drain_req_i),
+      .drain_ack_o  (drain_ack),
+      .drain_epoch_o(drain_epoch),
+      .store_hs_i   (store_hs_i),
+      .done_i       (done_i),
+      .discard_i    (discard_i)
   );
 
   // ==========================================================================

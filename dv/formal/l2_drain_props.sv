@@ -5,21 +5,21 @@
 module sau_l2_drain_props
   import sau_l2_pkg::*;
 #(
-  parameter sau_l2_cfg_t Cfg = L2FormalCfg,
+    parameter sau_l2_cfg_t Cfg = L2FormalCfg,
 
-  localparam int unsigned NumPorts = Cfg.num_ports,
-  localparam int unsigned NumBanks = Cfg.num_banks,
-  localparam int unsigned DiscardW = 3
+    localparam int unsigned NumPorts = Cfg.num_ports,
+    localparam int unsigned NumBanks = Cfg.num_banks,
+    localparam int unsigned DiscardW = 3
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic         [NumPorts-1:0]                    drain_req_i,
-  input logic         [NumPorts-1:0]                    drain_ack_i,
-  input logic         [NumPorts-1:0]                    drain_epoch_i,
-  input logic         [NumPorts-1:0]                    store_hs_i,
-  input sau_l2_done_t [NumBanks-1:0]                    done_i,
-  input logic         [NumPorts-1:0][1:0][DiscardW-1:0] discard_i
+    input logic         [NumPorts-1:0]                    drain_req_i,
+    input logic         [NumPorts-1:0]                    drain_ack_i,
+    input logic         [NumPorts-1:0]                    drain_epoch_i,
+    input logic         [NumPorts-1:0]                    store_hs_i,
+    input sau_l2_done_t [NumBanks-1:0]                    done_i,
+    input logic         [NumPorts-1:0][1:0][DiscardW-1:0] discard_i
 );
 
   // ==========================================================================
