@@ -799,8 +799,9 @@ The atomic is never re-admitted, and the next request of V from its port
 chains behind it, so the port stops. A miss that parks on the free trackers
 in the cycle in which a tracker ends meets the same race. The fix is in
 section 6.5: an entry that parks on a tracker whose work is already done, or
-on the free trackers in a cycle in which a tracker ends, is ready at once.
-The model shows the first case. The second is closed by the same rule and
+on the free trackers in a cycle in which a tracker ends, becomes ready in
+the cycle after its park, so it is re-admitted from ``d + 2`` for a
+decision in ``d``. The model shows the first case. The second is closed by the same rule and
 was not shown separately.
 
 The pipeline model also confirms three rules of section 6.7 by failing
