@@ -12,3 +12,4 @@ dv/cover/sau_l2_bank_cover.sv
 dv/cover/sau_l2_top_cover.sv
 dv/l2/sau_l2_cover_bind.sv
 dv/l2/tb_l2.sv
+-f dv/formal/l2_props.f
