@@ -35,8 +35,8 @@ const
   -- another line (false: no hold).
   HAZARD_HOLD      : true;
   -- An entry that parks on a tracker whose work is done, or on the free
-  -- trackers in a cycle in which one ends, is ready at once (false: only
-  -- entries already parked see the event).
+  -- trackers in a cycle in which one ends, is ready at the end of the next
+  -- cycle (false: only entries already parked see the event).
   WAKE_ON_PARK     : true;
 
 type
@@ -95,7 +95,8 @@ type
 
   TrackerKind : enum { T_FREE, T_FILL, T_INV, T_EVICT };
   FillState   : enum { F_READ, F_ARRIVED, F_ADMITTED };
-  InvState    : enum { I_NONE, I_HOLD, I_WAIT, I_SENT };
+  -- I_GONE: accepted by the core, counted at the tracker in the next cycle
+  InvState    : enum { I_NONE, I_HOLD, I_WAIT, I_SENT, I_GONE };
   WbState     : enum { WB_NONE, WB_DATA, WB_RESPONSE };
   Tracker : record
     kind : TrackerKind;
@@ -115,6 +116,7 @@ type
     wait    : WaitKind;
     tracker : TrackerId;
     ready   : boolean;
+    wake    : boolean;                -- ready at the end of the next cycle
     in_pipe : boolean;
   end;
 
@@ -426,6 +428,7 @@ begin
     undefine entry[e].tracker;
   end;
   entry[e].ready := false;
+  entry[e].wake := false;
   entry[e].in_pipe := false;
   parked_now[e] := true;
 end;
@@ -476,9 +479,12 @@ begin
   end;
 end;
 
+-- The decision of the cycle before is in the data-read stage, and one set
+-- holds every line, so a way it wrote is always in this set.
 function Excluded(w : WayId) : boolean;
 begin
-  return way[w].reserved | (stage[3].valid[w] & Held(way[w].tag));
+  return way[w].reserved | (stage[3].valid[w] & Held(way[w].tag)) |
+         (Writes(4) & stage[4].way = w);
 end;
 
 procedure Decide();
@@ -706,9 +712,8 @@ begin
     for t : TrackerId do
       if !found & HeldBy(m.addr, t) then
         if tracker[t].inv[p] = I_SENT then
-          tracker[t].inv[p] := I_NONE;
+          tracker[t].inv[p] := I_GONE;
           found := true;
-          CheckDone(t);
         end;
       end;
     end;
@@ -737,6 +742,7 @@ var source : Source;
     a      : Addr;
     found  : boolean;
     any_end : boolean;
+    woken  : boolean;
 begin
   for t : TrackerId do
     ended[t] := false;
@@ -871,6 +877,18 @@ begin
     end;
   end;
 
+  -- invalidations accepted in the cycle before reach their trackers
+  for t : TrackerId do
+    if tracker[t].kind != T_FREE then
+      for q : Port do
+        if tracker[t].inv[q] = I_GONE then
+          tracker[t].inv[q] := I_NONE;
+        end;
+      end;
+      CheckDone(t);
+    end;
+  end;
+
   -- beats accepted, their effects seen from the next cycle
   for p : Port do
     if Bit(accept, p) then
@@ -915,24 +933,37 @@ begin
     end;
   end;
 
-  -- wake-ups
+  -- wake-ups. An entry parked in this cycle whose event has already
+  -- happened is woken at the end of the next cycle.
   any_end := exists t : TrackerId do ended[t] end;
   for e : EntryId do
+    if entry[e].busy & !entry[e].in_pipe & entry[e].wake then
+      entry[e].ready := true;
+      entry[e].wake := false;
+    end;
     if entry[e].busy & !entry[e].in_pipe &
        (!parked_now[e] | WAKE_ON_PARK) then
+      woken := false;
       if entry[e].wait = W_FREE_TRACKERS & any_end then
-        entry[e].ready := true;
+        woken := true;
       end;
       if entry[e].wait = W_TRACKER then
         if work_done[entry[e].tracker] then
-          entry[e].ready := true;
+          woken := true;
         end;
-        if parked_now[e] & WAKE_ON_PARK then
+        if parked_now[e] then
           if tracker[entry[e].tracker].kind = T_FILL then
             if tracker[entry[e].tracker].fill = F_ADMITTED then
-              entry[e].ready := true;
+              woken := true;
             end;
           end;
+        end;
+      end;
+      if woken then
+        if parked_now[e] then
+          entry[e].wake := true;
+        else
+          entry[e].ready := true;
         end;
       end;
     end;
