@@ -13,6 +13,8 @@ MURPHI_CC      ?= cc
 MURPHI_CFLAGS  := -O2 -mcx16
 MURPHI_LIBS    := -lpthread
 MURPHI_TIMEOUT := 300
+# Verifier threads, where 0 takes every hardware thread of the machine
+MURPHI_THREADS ?= 0
 MURPHI_EXTRA   ?=
 
 # ------------------------------------------------------------------------------
@@ -82,7 +84,7 @@ model-$(1): $(MURPHI_DIR)/$($(1)_MODEL).m
 	  grep -Eq "^  $$$${s%%=*} *: *$$$${s#*=};" $(MURPHI_BUILD)/$(1).m || \
 	    { echo "$(1): no constant for $$$$s"; exit 1; }; \
 	done
-	$(RUMUR) --output $(MURPHI_BUILD)/$(1).c $(MURPHI_BUILD)/$(1).m
+	$(RUMUR) --threads $(MURPHI_THREADS) --output $(MURPHI_BUILD)/$(1).c $(MURPHI_BUILD)/$(1).m
 	$(MURPHI_CC) $(MURPHI_CFLAGS) -o $(MURPHI_BUILD)/$(1) $(MURPHI_BUILD)/$(1).c $(MURPHI_LIBS)
 	@echo "$(1): checking"
 	@start=$$$$(date +%s); \
