@@ -742,7 +742,8 @@ Walker step and a held line or reserved way           the step is tried again la
 ---------
 
 The coherence protocol and the bank pipeline were checked with two Murphi
-models before the tag pipeline and trackers were written. The message model
+models before the tag pipeline and trackers were written, and the pipeline
+model has been kept to the timing of section 6 since. The message model
 covers cores with L1s that follow section 4.4, the accelerator, one set of
 one way for two addresses, the directory, the trackers, the park buffer and
 ordered response channels with their invalidation slots. The pipeline model
@@ -754,7 +755,9 @@ The run l2-messages-accel also checks that every request can still be
 answered from every state. The pipeline model also checks that a macro pair
 is never read and written in one cycle, that no request is performed on a
 busy line, that no two trackers work on one line and that a reserved way is
-never hit.
+never hit. It writes the set's state at the decision and forwards it to
+every younger request of the set, in place of the decision register of
+section 6.7, because both give every decision the effect of every older one.
 
 The runs are listed below. Every run ended with no error. Both models were
 run at the formal size of trackers, park entries and write-back buffers with
@@ -774,6 +777,19 @@ l2-pipeline-evict    1 core, 1 set of 2 ways, 3 addresses             another co
 
 Neither model covers error responses, bus errors, port resets, the drain
 handshake or the maintenance walker.
+
+The last runs gave the results below. Each verifier ran with three threads
+on a shared machine, so the times vary with its load.
+
+===================  ==========  =======  ========
+Run                  States      Seconds  Result
+===================  ==========  =======  ========
+l2-messages-accel    660,592     58       no error
+l2-messages-pending  1,578,456   69       no error
+l2-messages-cores    2,545,649   142      no error
+l2-pipeline-ports    666,281     131      no error
+l2-pipeline-evict    2,094,337   105      no error
+===================  ==========  =======  ========
 
 13.2 Counterexamples
 --------------------
@@ -801,8 +817,8 @@ in the cycle in which a tracker ends meets the same race. The fix is in
 section 6.5: an entry that parks on a tracker whose work is already done, or
 on the free trackers in a cycle in which a tracker ends, becomes ready in
 the cycle after its park, so it is re-admitted from ``d + 2`` for a
-decision in ``d``. The model shows the first case. The second is closed by the same rule and
-was not shown separately.
+decision in ``d``. The model shows the first case. The second is closed by
+the same rule and was not shown separately.
 
 The pipeline model also confirms three rules of section 6.7 by failing
 without them. Without decision forwarding, two ``READ_LINE`` requests of one
