@@ -110,13 +110,11 @@ MUTANT_SAME_PROOF = yosys -q -p "tcl $(MUTANT_NETLIST) rtl $(1) $(2)/design.il" 
 # small configuration of the package. Both copies are written as AIGER files
 # with the reset asserted in the first cycle, and ABC's property-directed
 # reachability proves that their outputs agree in every cycle. Registers
-# without a reset start from the same free values in both, which holds only
-# where the two map files match. An undecided proof counts as no proof.
-#   L04  L2 ingress at L2FormalCfg, where a head that is not loaded takes
-#        its own entry again, which changes only the copied epoch, line,
-#        pair and status fields of an empty head, and no output reads them
-#        before the next load
-MUTANT_FORMAL := L04:sau_l2_ingress:L2FormalCfg
+# without a reset start from free values. The two map files must match, so
+# that the inputs of both files pair up by position. An undecided proof
+# counts as no proof.
+# Entries take the form ID:MODULE:CONFIG.
+MUTANT_FORMAL :=
 MUTANT_AIGER  := dv/mutants/equiv/mutant_aiger.tcl
 MUTANT_PDR_SECONDS ?= 600
 mutant_formal  = $(subst :, ,$(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_FORMAL))))

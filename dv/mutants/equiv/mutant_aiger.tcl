@@ -69,8 +69,7 @@ close $channel
 # AIGER
 # ============================================================================
 # Registers without an initial value get an input each for their first
-# value. Both copies list the same registers in the same order, which the
-# caller checks on the map files, so their first values are shared.
+# value
 yosys read_slang -Wno-index-oob -D SYNTHESIS {*}$sources $prefix.wrapper.sv --top mutant_wrapper
 yosys hierarchy -top mutant_wrapper
 yosys proc
