@@ -57,7 +57,6 @@ module sau_l2_bank_props
   // ==========================================================================
   // A request is known by its port, the low bits of its reset epoch and its
   // tag. A port reuses none of these while the request is in the bank.
-  localparam int unsigned NumCores = Cfg.num_cores;
   localparam int unsigned TagBits = Cfg.tag_bits;
   localparam int unsigned LocalW = EpochBits + TagBits;
   localparam int unsigned Local = 1 << LocalW;
@@ -94,7 +93,6 @@ module sau_l2_bank_props
   logic [LineAddrW-1:0] admit_line;
   logic                 store_perform;
   logic                 store_answer;
-  logic                 readmit_take;
 
   assign admit = new_valid_i && new_accept_i;
   assign finish = done_i.valid;
@@ -105,7 +103,6 @@ module sau_l2_bank_props
   assign store_perform = dreq_i.valid && dreq_i.perform && l2_is_store(dreq_i.op);
   assign store_answer  = bout_i.valid && (bout_i.status == L2_ST_OK) &&
                          ((bout_i.kind == L2_RSP_ACK) || (bout_i.kind == L2_RSP_ATOMIC));
-  assign readmit_take = readmit_take_i;
 
   // ==========================================================================
   // Requests in the bank
@@ -133,7 +130,9 @@ module sau_l2_bank_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_q <= '0;
-      before_q <= '0;
+      for (int unsigned key = 0; key < Keys; key++) begin
+        before_q[key] <= '0;
+      end
     end else begin
       if (finish) begin
         flight_q[finish_key] <= 1'b0;
@@ -304,7 +303,7 @@ module sau_l2_bank_props
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (!entry_view_i[entry].valid || admit || walk_ready_i || late ||
-            (readmit_take && (32'(readmit_i.entry) == entry))) begin
+            (readmit_take_i && (32'(readmit_i.entry) == entry))) begin
           park_wait_q[entry] <= '0;
         end else begin
           park_wait_q[entry] <= step(park_wait_q[entry]);
@@ -430,7 +429,7 @@ module sau_l2_bank_props
   invalidate_c :
   cover property (@(posedge clk_i) rst_ni && (inv_grant_i != '0));
   readmit_c :
-  cover property (@(posedge clk_i) rst_ni && readmit_take && store_perform);
+  cover property (@(posedge clk_i) rst_ni && readmit_take_i && store_perform);
   order_c :
   cover property (@(posedge clk_i) rst_ni && finish && !error_q[finish_key] &&
                                    (before_q[finish_key] == '0) && admit && (ahead != '0));
