@@ -630,8 +630,12 @@ module sau_l2_ingress
   logic [NumBanks-1:0] bad_port;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_check
-    logic [ NumBanks-1:0] granted;
-    logic [NumEpochs-1:0] flight_low;
+    logic        [ NumBanks-1:0] granted;
+    logic        [NumEpochs-1:0] flight_low;
+    int unsigned                 used;
+    logic        [ NumBanks-1:0] bank_flags;
+    logic                        line_flag;
+    logic                        ok_flag;
 
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank
       assign granted[b] = grant[b][p];
@@ -643,14 +647,16 @@ module sau_l2_ingress
                            < 32'(g_port[p].done_count[e]);
     end
 
+    assign used = $countones(g_port[p].queue_valid_q);
+    assign bank_flags = g_port[p].head_valid ? NumBanks'(1) << bank_of(head[p].addr) : '0;
+    assign line_flag = head[p].op == L2_READ_LINE;
+    assign ok_flag = head[p].status == L2_ST_OK;
+
     assign bad_pop[p] = pop[p] && (!g_port[p].head_valid || in_reset[p]);
-    assign bad_count[p] = 32'(g_port[p].count_q) > Depth || 32'($countones(
-        g_port[p].queue_valid_q
-    )) != 32'(g_port[p].count_q);
-    assign bad_flags[p] = g_port[p].head_valid ? (head_for_bank[p] != (NumBanks'(1) << bank_of(
-        head[p].addr
-    ))) || (head_line[p] != (head[p].op == L2_READ_LINE)) ||
-        (head_ok[p] != (head[p].status == L2_ST_OK)) : (head_for_bank[p] != '0);
+    assign bad_count[p] = (32'(g_port[p].count_q) > Depth) || (used != 32'(g_port[p].count_q));
+    assign bad_flags[p] = (head_for_bank[p] != bank_flags)
+                       || (g_port[p].head_valid && (head_line[p] != line_flag))
+                       || (g_port[p].head_valid && (head_ok[p] != ok_flag));
     assign bad_flight[p] = flight_low != '0;
     assign bad_grant_bank[p] = !$onehot0(granted);
   end
