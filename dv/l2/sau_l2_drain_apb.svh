@@ -248,14 +248,11 @@ class l2_drain;
       end
       if (!ready && !force_all) return;
       bound_flips(rounds);
-      if (!ready) sh.check(round.finish >= round.flip_lo + 1,
-                           $sformatf("port %0d: drain raised in %0d acknowledged in %0d, before its flip %0d",
-                                     id, round.rise, round.finish, round.flip_lo));
+      sh.check(round.finish >= round.flip_lo + 1,
+               $sformatf("port %0d: drain raised in %0d acknowledged in %0d, before its flip %0d", id, round.rise,
+                         round.finish, round.flip_lo));
       if (ready) begin
         bounds_checked++;
-        sh.check(round.finish >= round.flip_lo + 1,
-                 $sformatf("port %0d: drain raised in %0d acknowledged in %0d, before its flip %0d", id,
-                           round.rise, round.finish, round.flip_lo));
         foreach (round.members[i]) begin
           l2_item item = round.members[i];
           if (item.hs < round.rise || item.hs >= round.flip_lo) continue;

@@ -40,7 +40,6 @@ class l2_port;
   bit              valid_drive;
   bit              was_in_reset;
   bit              in_reset;
-  longint          reset_start   = -1;
   longint          reset_end     = -1;
   int unsigned     epoch;
   bit              epoch_used;
@@ -350,7 +349,6 @@ class l2_port;
   // Queued and admitted requests alike are lost to the requester. The reset
   // epoch moves on only after a handshake in the current one.
   function void port_reset(longint cycle);
-    reset_start = cycle;
     if (epoch_used) epoch = (epoch + 1) % 4;
     epoch_used = 0;
     foreach (outstanding[t]) begin
