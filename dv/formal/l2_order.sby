@@ -5,7 +5,7 @@
 
 [options]
 mode bmc
-depth 26
+depth 24
 timeout 600
 
 [engines]

@@ -5,7 +5,7 @@
 
 [options]
 mode bmc
-depth 48
+depth 42
 timeout 600
 
 [engines]
