@@ -328,16 +328,13 @@ module sau_l2_ingress
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_for_bank_q <= '0;
-      end else if (in_reset[p]) begin
-        head_for_bank_q <= '0;
+        head_line_q     <= 1'b0;
+        head_ok_q       <= 1'b0;
       end else begin
-        head_for_bank_q <= pop[p] ? popped_for_bank : kept_for_bank;
+        head_for_bank_q <= in_reset[p] ? '0 : pop[p] ? popped_for_bank : kept_for_bank;
+        head_line_q     <= pop[p] ? popped_line : kept_line;
+        head_ok_q       <= pop[p] ? popped_ok : kept_ok;
       end
-    end
-
-    always_ff @(posedge clk_i) begin
-      head_line_q <= pop[p] ? popped_line : kept_line;
-      head_ok_q   <= pop[p] ? popped_ok : kept_ok;
     end
 
     // ------------------------------------------------------------------------
@@ -530,6 +527,8 @@ module sau_l2_ingress
     logic    [NumPorts-1:0] runner_up_above;
     logic                   winner_reset;
     logic                   runner_up_reset;
+    logic                   any_request;
+    logic                   two_requests;
 
     assign masked = request[b] & mask_q;
     assign rest   = request[b] & ~mask_q;
@@ -539,29 +538,39 @@ module sau_l2_ingress
       rest_count    = prefix_count(rest).one;
       request_count = prefix_count(request[b]);
 
+      // The ports above a pick are taken from the prefix that found it,
+      // which is set from the pick upwards, to keep a second prefix off the
+      // path into the round-robin pointer.
       if (masked_count.one[NumPorts-1]) begin
-        winner = first_of(masked, masked_count.one);
+        winner       = first_of(masked, masked_count.one);
+        winner_above = masked_count.one << 1;
       end else begin
-        winner = first_of(request[b], request_count.one);
+        winner       = first_of(request[b], request_count.one);
+        winner_above = request_count.one << 1;
       end
 
       if (masked_count.two[NumPorts-1]) begin
-        runner_up = second_of(masked, masked_count);
+        runner_up       = second_of(masked, masked_count);
+        runner_up_above = masked_count.two << 1;
       end else if (masked_count.one[NumPorts-1]) begin
-        runner_up = first_of(rest, rest_count);
+        runner_up       = first_of(rest, rest_count);
+        runner_up_above = rest_count << 1;
       end else begin
-        runner_up = second_of(request[b], request_count);
+        runner_up       = second_of(request[b], request_count);
+        runner_up_above = request_count.two << 1;
       end
-
-      winner_above    = prefix_count(winner).one << 1;
-      runner_up_above = prefix_count(runner_up).one << 1;
     end
 
     assign winner_reset    = (winner & in_reset) != '0;
     assign runner_up_reset = (runner_up & in_reset) != '0;
     assign grant[b]        = !winner_reset ? winner : runner_up_reset ? '0 : runner_up;
 
-    assign new_valid_o[b]  = grant[b] != '0;
+    // Valid is taken from the search's own counts rather than from the
+    // grant, which keeps an OR over every port off the path into the
+    // round-robin pointer.
+    assign any_request     = request_count.one[NumPorts-1];
+    assign two_requests    = request_count.two[NumPorts-1];
+    assign new_valid_o[b]  = any_request && (!winner_reset || (two_requests && !runner_up_reset));
     assign admit[b]        = new_valid_o[b] && new_accept_i[b];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -699,6 +708,7 @@ module sau_l2_ingress
       for (int unsigned p = 0; p < NumPorts; p++) begin
         bad_port[b] = bad_port[b] || (grant[b][p] && (new_req_o[b].port != PortW'(p)));
       end
+      bad_port[b] = bad_port[b] || (new_valid_o[b] != (grant[b] != '0));
     end
   end
 
@@ -731,6 +741,10 @@ module sau_l2_ingress
     assign expected = (eligible_after != '0) ? lowest(eligible_after) : lowest(eligible);
     assign bad_order[b]   = (grant[b] != expected)
         && !(g_bank[b].winner_reset && g_bank[b].runner_up_reset);
+
+    // Ports above the admitted one, by a plain prefix of the grant
+    assert property (admit[b] |=> g_bank[b].mask_q == $past(prefix_count(grant[b]).one << 1))
+    else $error("bank %0d round-robin pointer does not follow the admitted port", b);
   end
 
   assert property (bad_order == '0)
@@ -752,7 +766,7 @@ module sau_l2_ingress
     );
 
   assert property (bad_port == '0)
-  else $error("candidate carries another port: %h", bad_port);
+  else $error("candidate valid without a grant or with another port: %h", bad_port);
 
   assert property ((req_valid_i & req_ready_o & in_reset) == '0)
   else $error("handshake on a port in reset");
