@@ -23,17 +23,21 @@ paths between the interface and the core are timed in the layout only
 against the port budgets of section 2, and whole, before layout, by
 ``make synth``.
 
-The job dispatcher is laid out whole, at full size.
+The job dispatcher is laid out whole, at full size. So is the shared L2
+(``L2FullCfg``), with 28 macros: per bank one ``fakeram7_64x256`` tag
+macro, two ``fakeregfile_64x64`` sharer register files and four
+``fakeram7_256x256`` data macros.
 
 The laid-out tops and their make targets are listed below.
 
 ================  ==================  ===========  ======  ================
 Target            Top                 Size         Macros  Cells (synthesis)
 ================  ==================  ===========  ======  ================
-``pnr``           sau_cluster_layout  layout size  2       34,969
+``pnr``           sau_cluster_layout  layout size  2       35,031
 ``pnr-full``      sau_cluster         full         32      528,182
-``pnr-fabric``    sau_fabric_if       full         none    309,350
-``pnr-dispatch``  sau_dispatch        full         none    174,410
+``pnr-fabric``    sau_fabric_if       full         none    308,564
+``pnr-dispatch``  sau_dispatch        full         none    166,338
+``pnr-l2``        sau_l2              full         28      585,885
 ================  ==================  ===========  ======  ================
 
 ``sau_cluster_layout`` holds ``sau_cluster`` with the layout-size
@@ -44,10 +48,10 @@ netlist through reset and through one cluster test (section 6), and
 2 Constraints
 =============
 
-Every top runs on ``clk_i`` at 450 MHz (2,222 ps). Both cluster sizes share
-one constraint file, and the fabric interface and the dispatcher have their
-own. Every port but the clock has separate minimum and maximum delays, given
-as shares of the period in the table below.
+Every top runs on ``clk_i`` at 450 MHz (2,222 ps). Each laid-out top has a
+constraint file of its own, and synthesis reads one per build. Every port
+but the clock has separate minimum and maximum delays, given as shares of
+the period in the table below.
 
 ================================  ========  ========
 Ports                             Minimum   Maximum
@@ -59,16 +63,44 @@ Outputs                           5 %       30 %
 On the fabric interface these budgets also apply to the virtual ports, the
 grants and the advance holds that face the core.
 
+The neighbours' registers hang on the same cluster clock tree as those of
+the block. The port delays are therefore taken against a virtual copy of
+the clock (``clk_virtual``), whose latency in the layout is the insertion
+delay of the tree at WC: the longest for the late (setup) side and the
+shortest for the early (hold) side. Until the tree is built, ``clk_i`` is
+ideal and takes the longest insertion as its latency, so register and input
+paths time as they would without latency. After clock tree synthesis the
+flow propagates ``clk_i`` and its own latency no longer counts.
+
+Synthesis builds its own estimate of the clock tree and counts port delays
+on a virtual clock from the clock at the registers, so the latencies are
+set only when the layout settings export ``LAYOUT_CLOCK_LATENCY``. A given
+latency switches that estimate off, which left the cluster build's worst
+slack before repair 61 ps lower.
+
+The insertion delays in the constraints are listed below, with their
+source.
+
+================  ========  ========  ==========================================
+Target            Shortest  Longest   Source
+================  ========  ========  ==========================================
+``pnr``           235 ps    251 ps    clock tree report of ``make pnr``
+``pnr-full``      475 ps    489 ps    clock tree of the earlier ``make pnr-full``
+``pnr-fabric``    413 ps    421 ps    clock tree of the earlier ``make pnr-fabric``
+``pnr-dispatch``  420 ps    420 ps    estimate, from the fabric interface
+``pnr-l2``        480 ps    480 ps    estimate, from the full-size cluster
+================  ========  ========  ==========================================
+
+The virtual clock has one latency for both corners, while the tree at BC
+is about half as deep (123 ps to 138 ps at the layout size). Outputs
+therefore need hold buffers at BC to cover the difference, and inputs keep
+a wide hold margin there.
+
 The requester resets (``req_rst_ni``) are sampled as data and are timed as
 data inputs. The block reset (``rst_ni``) is asserted asynchronously. Its
 paths are cut until placement has buffered its net, and from clock tree
 synthesis on its release is timed as recovery and removal at the clear and
 set pins. No other exception is set.
-
-The port delays are counted from the clock at the port, while the clock
-reaches the registers some 480 ps later at full size. The inputs therefore
-miss hold by up to 325 ps before repair, which puts long chains of hold
-buffers behind them. The full-size cluster gets some 84,000 hold buffers.
 
 3 Flow settings
 ===============
@@ -78,15 +110,15 @@ platform, at the WC and BC corners, both timed for setup and hold. The
 macro library has one corner, so both corners read it. The settings that
 differ from the platform's defaults are listed below.
 
-======================  ===========  ========  ========  ========
-Setting                 Layout size  Full      Fabric    Dispatch
-======================  ===========  ========  ========  ========
-Core utilization        45 %         40 %      40 %      50 %
-Placement density       0.60         0.56      0.56      0.62
-Hold margin             10 ps        20 ps     20 ps     20 ps
-Slew and cap. margin    none         20 %      20 %      none
-Pins on the right edge  allowed      none      allowed   allowed
-======================  ===========  ========  ========  ========
+======================  ===========  ========  ========  ========  ========
+Setting                 Layout size  Full      Fabric    Dispatch  L2
+======================  ===========  ========  ========  ========  ========
+Core utilization        45 %         40 %      40 %      50 %      40 %
+Placement density       0.60         0.56      0.56      0.62      0.56
+Hold margin             10 ps        20 ps     20 ps     20 ps     20 ps
+Slew and cap. margin    none         20 %      20 %      none      20 %
+Pins on the right edge  allowed      none      allowed   allowed   none
+======================  ===========  ========  ========  ========  ========
 
 The macro's hold time of 50 ps is a slow-corner figure that holds at BC as
 well, where it meets the fastest data paths of the block. Repair stops at
@@ -117,6 +149,16 @@ the four tiles of a lane stand together.
 At full size the pins are kept off the right edge. Placed by wire length
 alone, 3,802 of the 4,723 pins went to that edge, and the hold buffer chains
 behind them crowded the channels of the macro array.
+
+The L2 stands its macros in one column per bank, bank 0 against the right
+edge of the core and each further bank 40 um to the left of the one
+before. A column holds the bank's four data macros, then its tag macro and
+its two register files, all unflipped, left-aligned and abutting, and is
+centered on the core height. The data and tag macros have their pins on M4
+at the left edge like the register files, so the same track offset and via
+keep-out apply, the keep-out starting at the pin ends of each macro kind.
+A bank taller than 90 % of the core height continues in a further column.
+As at full size, the pins are kept off the right edge.
 
 4 Layout rules
 ==============
@@ -153,10 +195,14 @@ Variable              Meaning
 
 ``PNR_THREADS``, ``PNR_STEPS`` and ``PNR_GATE_TEST`` on the make command line
 override the settings of every top. The flow settings of every top include
-``syn/layout/asap7.mk``, which sets the corners and the two scripts that the
-flow runs: the reset timing before clock tree synthesis and the sign-off
-report after the final stage. The report script (``layout_report.py``) reads
-that report and the flow's logs and checks each figure against its target.
+``syn/layout/asap7.mk``, which sets the corners and the three scripts that
+the flow runs: the reset timing before clock tree synthesis, a report of
+the tree's insertion delay at both corners once it is built, and the
+sign-off report after the final stage. The same include exports
+``LAYOUT_CLOCK_LATENCY``, which gives the constraints their latencies
+(section 2). The report script (``layout_report.py``) reads these reports
+and the flow's logs, checks each figure against its target, and lists the
+hold buffers that repair inserted and the insertion delays beside them.
 
 5 Results
 =========
@@ -164,8 +210,9 @@ that report and the flow's logs and checks each figure against its target.
 5.1 Full size
 -------------
 
-The figures below were measured by ``make pnr-full`` on the current RTL,
-which synthesizes the full cluster build, lays it out and checks the routed
+The figures below were measured by ``make pnr-full`` under the earlier
+constraints, which counted the port delays from the clock at the port. The
+run synthesizes the full cluster build, lays it out and checks the routed
 netlist for equivalence with the RTL.
 
 ======================================  ==============  ==============
@@ -225,85 +272,149 @@ in.
 --------------------
 
 ``make pnr-fabric`` synthesizes the fabric interface alone, lays it out and
-checks the routed netlist for equivalence with the RTL. Synthesis gives
-309,350 cells, 12,578 of them registers, with an estimated 7 ps to spare at
-the slow corner on a path from the interface's registers to the response
-channel. The first layout run had not finished when these figures were
-taken. Global placement alone took 23 minutes on 4 threads, while the
-full-size cluster was being checked, and the cell area grew from
-43,321 µm² to 53,769 µm² in placement repair, half the core.
-
-After clock tree synthesis (latency 413 ps to 421 ps) setup repair ended at
-−219.6 ps over 2,300 endpoints, the worst of them virtual-port requests
-(``port_req_o``) against the output budget of 30 % of the period. These
-outputs come from the table reads without a register, and the budget is
-counted from the clock at the port, so the clock latency at the launching
-registers is lost as well. In the fabric build the same paths end in the
-core's port queues, and ``make synth`` times the whole build with +3.9 ps to
-spare against the period less 100 ps. The output budget of the core-facing
-ports must be set from the core's own input paths before the layout can
-close.
-
-5.3 Layout size
----------------
-
-The figures below were measured by ``make pnr`` on the current RTL, which
-synthesizes the block, runs the netlist from unknown state through reset and
-through one cluster test, lays the block out and checks the routed netlist
-for equivalence with the RTL.
+checks the routed netlist for equivalence with the RTL. The run with the
+port delays of section 2 met setup and hold after clock tree synthesis and
+then stopped in global routing, which found the die too crowded. The
+figures it reached are listed below.
 
 ======================================  ==============  ==============
 Figure                                  Target          Measured
 ======================================  ==============  ==============
-Cells, synthesized netlist              none given      34,969
-Cells placed, fill and taps excluded    none given      39,258
+Cells, synthesized netlist              none given      308,564
+Cell area after clock tree repair       none given      56,452 µm²
+Worst setup slack after CTS, WC         0 ps or more    +115.6 ps
+Hold violations after CTS               0               0
+Hold buffers                            none given      0
+Clock insertion, WC                     none given      428 ps to 461 ps
+Clock insertion, BC                     none given      240 ps to 283 ps
+Global routing                          no overflow     overflow
+Signal nets routed                      all             not reached
+Equivalence                             equivalent      not reached
+======================================  ==============  ==============
+
+Setup repair after the clock tree started at −229.1 ps on the response
+channel (``fab_rsp_o``) over 396 endpoints and ended with every endpoint
+met, the worst a virtual-port request (``port_req_o``). The port budgets
+now count from the tree's insertion delay, so the outputs no longer lose
+the latency of the launching registers, and the miss of −219.6 ps seen
+under the old constraints is gone without a change to the RTL. Repair
+sized 152,750 cells, 101,748 of them up, which took the utilization from
+40 % to 52 %.
+
+Global routing then left 1.8 million tracks of overflow. Nearly all of the
+die (98 %) asked for more than detailed routing can fill, up to 152 % near
+its centre, and the flow stopped there after 43 min 55 s of layout with a
+peak of 5.2 GiB. The 64-entry table reads behind the 32 virtual ports ask
+for about half as many tracks again as the core offers at this size. A
+second attempt with a lower utilization was not run, because the
+full-size cluster took the remaining time.
+
+5.3 Layout size
+---------------
+
+The figures below were measured by ``make pnr`` on the current RTL with the
+port delays of section 2. The run synthesizes the block, runs the netlist
+from unknown state through reset and through one cluster test, lays the
+block out and checks the routed netlist for equivalence with the RTL.
+
+======================================  ==============  ==============
+Figure                                  Target          Measured
+======================================  ==============  ==============
+Cells, synthesized netlist              none given      35,031
+Cells placed, fill and taps excluded    none given      38,087
 Register-file macros                    2               2
-Cell area, macros included              none given      6,150 µm²
-Signal nets routed                      all             40,204 of 40,204
+Cell area, macros included              none given      6,046 µm²
+Signal nets routed                      all             39,030 of 39,030
 Router DRC violations                   0               0
 Max slew, capacitance, fanout           0, 0, 0         0, 0, 0
-Worst setup slack, WC                   0 ps or more    +323.8 ps
-Worst setup slack, BC                   0 ps or more    +650.2 ps
+Hold buffers                            none given      205
+Clock insertion, WC                     none given      229 ps to 246 ps
+Clock insertion, BC                     none given      123 ps to 138 ps
+Worst setup slack, WC                   0 ps or more    +323.7 ps
+Worst setup slack, BC                   0 ps or more    +631.0 ps
 Setup TNS, WC and BC                    0 ps            0 ps
-Worst hold slack, WC                    0 ps or more    +60.4 ps
-Worst hold slack, BC                    0 ps or more    +16.8 ps
-Worst ``rst_ni`` recovery slack, WC     0 ps or more    +1,133.9 ps
-Worst ``rst_ni`` recovery slack, BC     0 ps or more    +1,376.9 ps
-Worst ``rst_ni`` removal slack, WC      0 ps or more    +80.6 ps
-Worst ``rst_ni`` removal slack, BC      0 ps or more    +70.0 ps
+Worst hold slack, WC                    0 ps or more    +69.8 ps
+Worst hold slack, BC                    0 ps or more    +17.7 ps
+Worst ``rst_ni`` recovery slack, WC     0 ps or more    +783.3 ps
+Worst ``rst_ni`` recovery slack, BC     0 ps or more    +1,068.8 ps
+Worst ``rst_ni`` removal slack, WC      0 ps or more    +220.6 ps
+Worst ``rst_ni`` removal slack, BC      0 ps or more    +269.5 ps
 Routed netlist against the RTL          equivalent      equivalent
 Control outputs after reset from X      known           known
 Cluster test ``smoke_atomic``, netlist  pass            pass
 ======================================  ==============  ==============
 
-On 8 shared cores the run took 4 min 26 s: 13 s of synthesis, 216 s of
-layout with a peak of 761 MiB, and 36 s of equivalence.
+On 8 shared cores with 4 threads the run took 8 min 47 s: 17 s of
+synthesis, 7 min 4 s of layout with a peak of 755 MiB, and 80 s of
+equivalence. The insertion delays of the constraints (235 ps to 251 ps)
+were read from a first run under an estimate of 250 ps, which had also met
+every target, with 162 hold buffers.
 
 5.4 Job dispatcher
 ------------------
 
-The dispatcher was not laid out again after its rules and scripts were
-merged with those of the cluster. A dry run of ``make pnr-dispatch`` gives
-the same steps and commands as before, apart from the shared report script,
-the name of the sign-off report and the run time printed by the
-equivalence step. The figures below are those of its last run.
+The figures below were measured by ``make pnr-dispatch`` on the current RTL
+with the port delays of section 2, from an estimated insertion delay of
+420 ps. The run synthesizes the dispatcher, runs the netlist from unknown
+state through reset and through one dispatcher test, lays it out and checks
+the routed netlist for equivalence with the RTL.
 
 ======================================  ==============  ==============
 Figure                                  Target          Measured
 ======================================  ==============  ==============
-Signal nets routed                      all             184,596 of 184,596
+Cells, synthesized netlist              none given      166,338
+Cells placed, fill and taps excluded    none given      179,604
+Cell area                               none given      24,389 µm²
+Signal nets routed                      all             180,353 of 180,353
 Router DRC violations                   0               0
-Worst setup slack, WC and BC            0 ps or more    +184.5 ps, +546.6 ps
-Worst hold slack, WC and BC             0 ps or more    +68.7 ps, +29.8 ps
-Worst ``rst_ni`` recovery, WC and BC    0 ps or more    +251.7 ps, +574.3 ps
-Worst ``rst_ni`` removal, WC and BC     0 ps or more    +134.5 ps, +90.0 ps
+Max slew, capacitance, fanout           0, 0, 0         0, 0, 0
+Hold buffers                            none given      806
+Clock insertion, WC                     none given      401 ps to 422 ps
+Clock insertion, BC                     none given      215 ps to 237 ps
+Worst setup slack, WC                   0 ps or more    +276.1 ps
+Worst setup slack, BC                   0 ps or more    +573.7 ps
+Setup TNS, WC and BC                    0 ps            0 ps
+Worst hold slack, WC                    0 ps or more    +66.2 ps
+Worst hold slack, BC                    0 ps or more    +3.9 ps
+Worst ``rst_ni`` recovery slack, WC     0 ps or more    +570.9 ps
+Worst ``rst_ni`` recovery slack, BC     0 ps or more    +732.3 ps
+Worst ``rst_ni`` removal slack, WC      0 ps or more    +227.0 ps
+Worst ``rst_ni`` removal slack, BC      0 ps or more    +358.1 ps
 Routed netlist against the RTL          equivalent      equivalent
+Control outputs after reset from X      known           known
+Dispatcher test ``dsp_smoke``, netlist  pass            pass
 ======================================  ==============  ==============
 
-That run predates the count of max slew, capacitance and fanout violations
-in the report.
+On 8 shared cores with 4 threads the run took 35 min 25 s: 2 min 15 s of
+synthesis, 31 s of gate-level runs, 24 min 25 s of layout with a peak of
+2.7 GiB, and 8 min 14 s of equivalence with a peak of 3.5 GiB. Clock tree
+synthesis put 1,206 buffers into a tree of nine levels, and hold repair
+then inserted 785 hold buffers and 21 more after global routing.
 
-5.5 Equivalence
+5.5 Shared L2
+-------------
+
+``make pnr-l2`` was prepared but not run, because the L2's RTL still
+misses 450 MHz at the slow corner before layout and is being changed for
+timing. Its synthesis step and the floorplan of the flow were
+run on the RTL of this layout, with the results below.
+
+======================================  ==============  ==============
+Figure                                  Target          Measured
+======================================  ==============  ==============
+Cells, synthesized netlist              none given      585,885
+Cell area before layout, macros incl.   none given      138,642 µm²
+Core area at 40 % utilization           none given      344,672 µm²
+Macros placed                           28              28
+Floorplan peak memory                   none given      2.9 GiB
+======================================  ==============  ==============
+
+The four bank columns take the right 253 um of a 587 um core, each 438.8 um
+high. Tap cells and the power grid were inserted without error. Placement,
+routing, sign-off and equivalence have not run, and their run time and
+memory at this size are not known.
+
+5.6 Equivalence
 ---------------
 
 The equivalence check compares the macros at their pins. The netlist must
@@ -332,14 +443,16 @@ size and without its lock-invariant checker, which binds into the lock banks
 that the flat netlist no longer has. A stand-in for ``sau_cluster`` holds
 the netlist and stops the elaboration at any other configuration.
 
-The full-size cluster and the fabric interface get no gate-level run.
+The full-size cluster, the fabric interface and the L2 get no gate-level
+run.
 
 7 Known issues
 ==============
 
 The misses below remain. The first two are those of the full-size cluster
-after two layout runs, and the last is that of the fabric interface after
-one. Each is listed with its best figure and its reason.
+after two layout runs under the earlier constraints, and the last is that
+of the fabric interface after one run under the constraints of section 2.
+Each is listed with its best figure and its reason.
 
 =========================  ==================  ===============================
 Miss                       Best figure         Reason
@@ -351,11 +464,11 @@ Hold at BC, one endpoint   −0.19 ps            42 ps of clock skew between the
 Max slew, full size        28 pins, at most    hold and setup repair after
                            330.8 ps of 320 ps  the last slew repair, and
                                                routing detours
-Fabric interface setup     −219.6 ps after     the 30 % output budget of the
-                           clock tree          core-facing ports, above what
-                           synthesis, run      the core's port queues take
-                           unfinished
+Fabric interface routing   global routing      the 64-entry table reads need
+                           overflow, up to     more tracks than the core
+                           152 % of capacity   offers at 52 % utilization
 =========================  ==================  ===============================
 
 The fabric build's core is not laid out at the fabric size (section 1), and
-the full-size cluster and the fabric interface get no gate-level run.
+the full-size cluster, the fabric interface and the L2 get no gate-level
+run.
