@@ -25,15 +25,20 @@ module sau_l2_drain_props
   // ==========================================================================
   // Stores outstanding per port and epoch
   // ==========================================================================
-  // Each count is kept twice: every store of the epoch, and those handed
-  // over before the port's latest rise. A store that leaves is taken from
-  // the later ones first, so the early count is an upper bound.
+  // Each count is kept three times: every store of the epoch, those handed
+  // over before the port's latest rise, and those handed over before its
+  // latest flip. A store that leaves is taken from the later ones first, so
+  // the early counts are upper bounds.
   localparam int unsigned CountW = 8;
 
   typedef logic [CountW-1:0] count_t;
 
   count_t [NumPorts-1:0][1:0] total_q;
   count_t [NumPorts-1:0][1:0] early_q;
+  count_t [NumPorts-1:0][1:0] flip_early_q;
+  logic   [NumPorts-1:0]      epoch_q;
+  logic   [NumPorts-1:0]      flipped_q;
+  logic   [NumPorts-1:0]      flip;
   count_t [NumPorts-1:0][1:0] leave;
   count_t [NumPorts-1:0][1:0] total_d;
   logic   [NumPorts-1:0]      seen_q;
@@ -43,6 +48,7 @@ module sau_l2_drain_props
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       rise[port]     = drain_req_i[port] && !seen_q[port];
+      flip[port]     = drain_epoch_i[port] != epoch_q[port];
       leave_ok[port] = 1'b1;
       for (int unsigned epoch = 0; epoch < 2; epoch++) begin
         leave[port][epoch] = count_t'(discard_i[port][epoch]);
@@ -63,18 +69,32 @@ module sau_l2_drain_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_q  <= '0;
-      total_q <= '0;
-      early_q <= '0;
+      seen_q       <= '0;
+      total_q      <= '0;
+      early_q      <= '0;
+      flip_early_q <= '0;
+      epoch_q      <= '0;
+      flipped_q    <= '0;
     end else begin
       seen_q  <= drain_req_i;
       total_q <= total_d;
+      epoch_q <= drain_epoch_i;
       for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (flip[port]) begin
+          flipped_q[port] <= 1'b1;
+        end else if (rise[port]) begin
+          flipped_q[port] <= 1'b0;
+        end
         for (int unsigned epoch = 0; epoch < 2; epoch++) begin
           if (rise[port]) begin
             early_q[port][epoch] <= total_q[port][epoch] - leave[port][epoch];
           end else if (early_q[port][epoch] > total_q[port][epoch] - leave[port][epoch]) begin
             early_q[port][epoch] <= total_q[port][epoch] - leave[port][epoch];
+          end
+          if (flip[port]) begin
+            flip_early_q[port][epoch] <= total_q[port][epoch] - leave[port][epoch];
+          end else if (flip_early_q[port][epoch] > total_q[port][epoch] - leave[port][epoch]) begin
+            flip_early_q[port][epoch] <= total_q[port][epoch] - leave[port][epoch];
           end
         end
       end
@@ -85,12 +105,18 @@ module sau_l2_drain_props
   // Properties
   // ==========================================================================
   logic drain_empty;
+  logic drain_flip;
 
   always_comb begin
     drain_empty = 1'b1;
+    drain_flip  = 1'b1;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       if (drain_ack_i[port] && ((early_q[port][0] != '0) || (early_q[port][1] != '0))) begin
         drain_empty = 1'b0;
+      end
+      if (drain_ack_i[port] && (!flipped_q[port] || (flip_early_q[port][0] != '0) ||
+                                (flip_early_q[port][1] != '0))) begin
+        drain_flip = 1'b0;
       end
     end
   end
@@ -99,6 +125,7 @@ module sau_l2_drain_props
   always_comb begin
     if (rst_ni) begin
       drain_empty_a : assert (drain_empty);
+      drain_flip_a : assert (drain_flip);
     end
   end
 
@@ -139,6 +166,10 @@ module sau_l2_drain_props
   drain_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_empty)
   else $error("drain acknowledged with a store handed over before its rise outstanding");
+
+  drain_flip_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_flip)
+  else $error("drain acknowledged without a flip, or with a store from before it outstanding");
 `endif
 
 endmodule
