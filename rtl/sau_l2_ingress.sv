@@ -160,6 +160,7 @@ module sau_l2_ingress
   logic   [NumPorts-1:0]               head_pair;
   logic   [NumPorts-1:0]               head_ok;
   logic   [NumPorts-1:0][NumBanks-1:0] head_held;
+  logic   [NumPorts-1:0][NumBanks-1:0] head_eligible;
   entry_t [NumPorts-1:0]               head;
 
   assign in_reset   = ~req_rst_ni;
@@ -373,11 +374,18 @@ module sau_l2_ingress
     assign held_popped = second_valid ? held_second : held_entry;
     assign held_kept   = head_valid ? held_stay : held_entry;
 
+    // Banks the head may compete for, with its bank flags and hold joined
+    // ahead of the register to save a gate in the round robin
+    logic [NumBanks-1:0] eligible_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        held_q <= '0;
+        held_q     <= '0;
+        eligible_q <= '0;
       end else begin
         held_q <= pop[p] ? held_popped : held_kept;
+        eligible_q <= in_reset[p] ? '0 : pop[p] ? popped_for_bank & ~held_popped
+                                                : kept_for_bank & ~held_kept;
       end
     end
 
@@ -387,6 +395,7 @@ module sau_l2_ingress
     assign head_pair[p]     = pair_of(head_entry.addr);
     assign head_ok[p]       = head_ok_q;
     assign head_held[p]     = held_q;
+    assign head_eligible[p] = eligible_q;
 
     // ------------------------------------------------------------------------
     // Queue discards
@@ -467,20 +476,20 @@ module sau_l2_ingress
     // of the epoch that the next port reset would enter, and then gated by
     // the port reset level.
     logic ready_q;
-    logic room_d;
+    logic room_kept;
     logic epoch_free_d;
 
-    // A pop frees exactly one entry, and the epoch after the next one never
-    // gains an admission in this cycle, so neither compare waits for the pop.
-    assign room_d       = in_reset[p] || (pop[p] ? (count_kept <= QueueCountW'(Depth))
-                                                 : (count_kept < QueueCountW'(Depth)));
+    // A pop always leaves room, because a push never fills the last entry
+    // while it is popped. The pop is therefore only the last term of ready,
+    // and the epoch after the next one gains no admission in this cycle.
+    assign room_kept    = in_reset[p] || (count_kept < QueueCountW'(Depth));
     assign epoch_free_d = flight_d[epoch_d+1'b1] == '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ready_q <= 1'b0;
       end else begin
-        ready_q <= room_d && epoch_free_d;
+        ready_q <= epoch_free_d && (room_kept || pop[p]);
       end
     end
 
@@ -507,7 +516,7 @@ module sau_l2_ingress
 
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        request[b][p] = head_for_bank[p][b] && room_ok[p] && !head_held[p][b];
+        request[b][p] = head_eligible[p][b] && room_ok[p];
       end
     end
   end
@@ -664,6 +673,7 @@ module sau_l2_ingress
     assign bad_pop[p] = pop[p] && (!g_port[p].head_valid || in_reset[p]);
     assign bad_count[p] = (32'(g_port[p].count_q) > Depth) || (used != 32'(g_port[p].count_q));
     assign bad_flags[p] = (head_for_bank[p] != bank_flags)
+                       || (head_eligible[p] != (head_for_bank[p] & ~head_held[p]))
                        || (g_port[p].head_valid && (head_line[p] != line_flag))
                        || (g_port[p].head_valid && (head_ok[p] != ok_flag));
     assign bad_flight[p] = flight_low != '0;
