@@ -521,11 +521,11 @@ Write-back answer                                      6 or more cycles after th
 
 Each port queue is a ring of ``port_queue_depth`` entries, and its head
 is the entry at the read pointer. The bank arbiters read registered flags
-of the head (its bank, line size and error flag, and the hold of each bank)
-instead of the entry. A bank's round-robin pointer moves past a port only
-when that port's candidate is admitted. The port resets arrive late in the
-cycle, so each bank's search also finds the runner-up, which takes the grant
-when the winner is in reset.
+of the head instead of the entry: its line size, and for each bank whether
+the head is for that bank and not held. A bank's round-robin pointer moves
+past a port only when that port's candidate is admitted. The port resets
+arrive late in the cycle, so each bank's search also finds the runner-up,
+which takes the grant when the winner is in reset.
 
 The pop comes from ``new_accept_i`` late in the cycle. It moves the read
 pointer and selects the next value of each head flag, and it never reaches
