@@ -116,6 +116,7 @@ module sau_l2_bank
     .readmit_take_i  (readmit_take),
     .decide_i        (decide),
     .hazard_i        (hazard_o),
+    .hazard_next_i   (hazard_next_o),
     .fill_tracker_i  (fill_tracker),
     .fill_data_o     (fill_data),
     .fill_req_o      (fill_req_o),

@@ -270,16 +270,31 @@ module sau_l2_data
 
   // Old line
   // The macro output is the first choice of the mux, so it passes one level
-  // on its way to the ALU.
-  always_comb begin
-    if (s5_from_macro_q) begin
-      old_line = pair_line[s5_location_q.pair];
-    end else if (s5_fwd_write_q) begin
-      old_line = write_line_q;
-    end else if (s5_fwd_written_q) begin
-      old_line = written_line_q;
-    end else begin
-      old_line = older_line_q;
+  // on its way to the ALU. Each 64-bit word has its own copy of the selects,
+  // which would otherwise drive the whole line through a buffer tree.
+  for (genvar word = 0; word < LineW / WordW; word++) begin : g_old_word
+    (* keep *) logic from_macro_q;
+    (* keep *) logic fwd_write_q;
+    (* keep *) logic fwd_written_q;
+
+    always_ff @(posedge clk_i) begin
+      if (dreq_i.valid) begin
+        from_macro_q  <= !s4_forward;
+        fwd_write_q   <= s4_match_write;
+        fwd_written_q <= s4_match_written && !s4_match_write;
+      end
+    end
+
+    always_comb begin
+      if (from_macro_q) begin
+        old_line[word*WordW+:WordW] = pair_line[s5_location_q.pair][word*WordW+:WordW];
+      end else if (fwd_write_q) begin
+        old_line[word*WordW+:WordW] = write_line_q[word*WordW+:WordW];
+      end else if (fwd_written_q) begin
+        old_line[word*WordW+:WordW] = written_line_q[word*WordW+:WordW];
+      end else begin
+        old_line[word*WordW+:WordW] = older_line_q[word*WordW+:WordW];
+      end
     end
   end
 

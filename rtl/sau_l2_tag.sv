@@ -126,13 +126,18 @@ module sau_l2_tag
     return Ways'(1) << way;
   endfunction
 
+  // Written as a one-hot pick and an OR of indexes, so that synthesis does
+  // not build a chain of muxes
   function automatic logic [L2WayW-1:0] lowest_way(logic [Ways-1:0] ways);
+    logic [L2WayW-1:0] way;
+
+    way = '0;
     for (int unsigned index = 0; index < Ways; index++) begin
-      if (ways[index]) begin
-        return L2WayW'(index);
+      if (ways[index] && ((ways & ((Ways'(1) << index) - Ways'(1))) == '0)) begin
+        way |= L2WayW'(index);
       end
     end
-    return '0;
+    return way;
   endfunction
 
   // Tree pseudo-LRU, nodes numbered from 1 with children 2n and 2n + 1. A
@@ -181,10 +186,19 @@ module sau_l2_tag
   logic        [    Ways-1:0] s3_ways_valid_q;
   logic        [    Ways-1:0] s3_dirty_q;
   logic        [TreeBits-1:0] s3_tree_q;
+  logic        [  L2WayW-1:0] s3_tree_way_q;
   logic        [Trackers-1:0] s3_trk_line_q;
   logic        [Trackers-1:0] s3_trk_set_q;
   logic        [ Entries-1:0] s3_entry_line_q;
   logic                       s3_same_set_q;
+
+  // Copies of the same-set flag, one per group of forwarded state. Each
+  // selects a wide mux at the start of the decision, where one shared flop
+  // needed a buffer tree. Synthesis must not join them.
+  (* keep *) logic                s3_same_set_valid_q;
+  (* keep *) logic                s3_same_set_dirty_q;
+  (* keep *) logic                s3_same_set_tree_q;
+  (* keep *) logic [    Ways-1:0] s3_same_set_sharers_q;
 
   // The decision of the cycle before, for the requests behind it
   typedef struct packed {
@@ -200,6 +214,19 @@ module sau_l2_tag
   } decided_t;
 
   logic                                          decided_valid_q;
+
+  // Copy of the decision's set state for the write into the state flops,
+  // which fan out to every set. Synthesis must not join it with the
+  // decision register, whose readers are on the decision's own path.
+  typedef struct packed {
+    logic                valid;
+    logic [L2SetW-1:0]   set;
+    logic [Ways-1:0]     valid_ways;
+    logic [Ways-1:0]     dirty_ways;
+    logic [TreeBits-1:0] tree;
+  } state_write_t;
+
+  (* keep *) state_write_t                       state_write_q;
   sau_l2_trk_take_t [         1:0]               decided_take_q;
   logic                                          decided_parked_q;
   decided_t                                      decided_q;
@@ -397,14 +424,28 @@ module sau_l2_tag
     end
   end
 
-  // Sharers, with the write of the decision of the cycle before, which the
-  // register file returned as old
+  // Set state, with the decision of the cycle before. The register file
+  // returned its sharers as old, and its valid, dirty and tree bits are
+  // written only at the end of this cycle.
+  logic                        s2_decided_set;
+  logic        [     Ways-1:0] s2_ways_valid;
+  logic        [     Ways-1:0] s2_dirty;
+  logic        [ TreeBits-1:0] s2_tree;
+
+  assign s2_decided_set = decided_valid_q && (decided_q.set == s2_q.set);
+
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
       s2_sharers[way] = sharer_rd_data[way*SharerW+:SharerW];
     end
-    if (decided_valid_q && (decided_q.set == s2_q.set)) begin
-      s2_sharers = decided_q.sharers;
+    s2_ways_valid = valid_q[s2_q.set[SetAddrW-1:0]];
+    s2_dirty      = dirty_q[s2_q.set[SetAddrW-1:0]];
+    s2_tree       = tree_q[s2_q.set[SetAddrW-1:0]];
+    if (s2_decided_set) begin
+      s2_sharers    = decided_q.sharers;
+      s2_ways_valid = decided_q.valid_ways;
+      s2_dirty      = decided_q.dirty_ways;
+      s2_tree       = decided_q.tree;
     end
   end
 
@@ -467,13 +508,21 @@ module sau_l2_tag
     s3_tags_q       <= s2_tags;
     s3_tag_match_q  <= s2_tag_match;
     s3_sharers_q    <= s2_sharers;
-    s3_ways_valid_q <= valid_q[s2_q.set[SetAddrW-1:0]];
-    s3_dirty_q      <= dirty_q[s2_q.set[SetAddrW-1:0]];
-    s3_tree_q       <= tree_q[s2_q.set[SetAddrW-1:0]];
+    s3_ways_valid_q <= s2_ways_valid;
+    s3_dirty_q      <= s2_dirty;
+    s3_tree_q       <= s2_tree;
+    s3_tree_way_q   <= tree_victim(s2_tree);
     s3_trk_line_q   <= s2_trk_line;
     s3_trk_set_q    <= s2_trk_set;
     s3_entry_line_q <= s2_entry_line;
     s3_same_set_q   <= s3_valid_q && (s3_q.set == s2_q.set);
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_same_set_valid_q   <= s3_valid_q && (s3_q.set == s2_q.set);
+    s3_same_set_dirty_q   <= s3_valid_q && (s3_q.set == s2_q.set);
+    s3_same_set_tree_q    <= s3_valid_q && (s3_q.set == s2_q.set);
+    s3_same_set_sharers_q <= {Ways{s3_valid_q && (s3_q.set == s2_q.set)}};
   end
 
   // ==========================================================================
@@ -486,16 +535,13 @@ module sau_l2_tag
   sharer_row_t                sharers;
   tag_row_t                   tags;
 
+  // The same-set flag already holds the decision's valid bit
   always_comb begin
-    valid_ways = s3_ways_valid_q;
-    dirty_ways = s3_dirty_q;
-    tree       = s3_tree_q;
-    sharers    = s3_sharers_q;
-    if (s3_same_set_q && decided_valid_q) begin
-      valid_ways = decided_q.valid_ways;
-      dirty_ways = decided_q.dirty_ways;
-      tree       = decided_q.tree;
-      sharers    = decided_q.sharers;
+    valid_ways = s3_same_set_valid_q ? decided_q.valid_ways : s3_ways_valid_q;
+    dirty_ways = s3_same_set_dirty_q ? decided_q.dirty_ways : s3_dirty_q;
+    tree       = s3_same_set_tree_q ? decided_q.tree : s3_tree_q;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      sharers[way] = s3_same_set_sharers_q[way] ? decided_q.sharers[way] : s3_sharers_q[way];
     end
   end
 
@@ -544,10 +590,11 @@ module sau_l2_tag
     end
 
     line_held    = |line_trackers;
+    // At most one tracker holds a line
     held_tracker = '0;
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
       if (line_trackers[tracker]) begin
-        held_tracker = TrackerW'(tracker);
+        held_tracker |= TrackerW'(tracker);
       end
     end
   end
@@ -588,28 +635,51 @@ module sau_l2_tag
   logic [TrackerW-1:0] first_free;
   logic [TrackerW-1:0] second_free;
   logic [  EntryW-1:0] free_entry;
+  logic [ Entries-1:0] free_entries_hot;
+
+  // The free trackers below each tracker pick the first and second free
+  // ones in parallel, then their indexes are ORed together
+  logic [Trackers-1:0] free_trackers;
+  logic [Trackers-1:0] first_free_hot;
+  logic [Trackers-1:0] second_free_hot;
 
   always_comb begin
-    first_free_valid  = 1'b0;
-    second_free_valid = 1'b0;
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      free_trackers[tracker] = !trk_view_i[tracker].valid;
+    end
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      first_free_hot[tracker]  = free_trackers[tracker] &&
+                                 ((free_trackers & ((Trackers'(1) << tracker) - Trackers'(1))) == '0);
+      second_free_hot[tracker] = free_trackers[tracker] &&
+                                 $onehot(free_trackers & ((Trackers'(1) << tracker) - Trackers'(1)));
+    end
+
+    first_free_valid  = |first_free_hot;
+    second_free_valid = |second_free_hot;
     first_free        = '0;
     second_free       = '0;
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      if (!trk_view_i[tracker].valid) begin
-        if (!first_free_valid) begin
-          first_free_valid = 1'b1;
-          first_free       = TrackerW'(tracker);
-        end else if (!second_free_valid) begin
-          second_free_valid = 1'b1;
-          second_free       = TrackerW'(tracker);
-        end
+      if (first_free_hot[tracker]) begin
+        first_free |= TrackerW'(tracker);
+      end
+      if (second_free_hot[tracker]) begin
+        second_free |= TrackerW'(tracker);
       end
     end
 
+    // Lowest free entry
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      free_entries_hot[entry] = !entry_view_i[entry].valid;
+      for (int unsigned lower = 0; lower < entry; lower++) begin
+        if (!entry_view_i[lower].valid) begin
+          free_entries_hot[entry] = 1'b0;
+        end
+      end
+    end
     free_entry = '0;
-    for (int unsigned entry = Entries; entry > 0; entry--) begin
-      if (!entry_view_i[entry-1].valid) begin
-        free_entry = EntryW'(entry - 1);
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (free_entries_hot[entry]) begin
+        free_entry |= EntryW'(entry);
       end
     end
   end
@@ -638,16 +708,22 @@ module sau_l2_tag
   // of that line two cycles behind the writer was not held in arbitration,
   // and if this miss evicted the line, that request would miss and read a
   // dirty victim of the same macro pair in the cycle of the write.
+  // The tree's way, taken in the compare stage unless the decision before
+  // changed the tree
+  logic [L2WayW-1:0] tree_way;
+
+  assign tree_way = s3_same_set_tree_q ? tree_victim(decided_q.tree) : s3_tree_way_q;
+
   always_comb begin
     candidates = ~excluded;
-    if (s3_same_set_q && decided_valid_q && decided_q.wrote) begin
+    if (s3_same_set_q && decided_q.wrote) begin
       candidates &= ~way_bit(decided_q.wrote_way);
     end
     victim_found = |candidates;
     if (|(candidates & ~valid_ways)) begin
       victim_way = lowest_way(candidates & ~valid_ways);
-    end else if (candidates[tree_victim(tree)]) begin
-      victim_way = tree_victim(tree);
+    end else if (candidates[tree_way]) begin
+      victim_way = tree_way;
     end else begin
       victim_way = lowest_way(candidates);
     end
@@ -700,11 +776,20 @@ module sau_l2_tag
     new_tree               = tree;
     new_sharers            = sharers;
 
-    decide                 = '0;
-    decide.take[0].line    = s3_q.line;
-    decide.take[0].set     = s3_q.set;
-    decide.take[1].line    = make_line(tags[victim_way], s3_q.set);
-    decide.take[1].set     = s3_q.set;
+    // Fields that the outcome need not gate are set for every request, to
+    // keep the late outcome's fan-out small. They are read only with their
+    // valid bits.
+    decide                   = '0;
+    decide.take[0].tracker   = first_free;
+    decide.take[0].line      = s3_q.line;
+    decide.take[0].set       = s3_q.set;
+    decide.take[1].tracker   = second_free;
+    decide.take[1].kind      = L2_TRK_EVICT;
+    decide.take[1].writeback = victim_dirty;
+    decide.take[1].sharers   = victim_sharers;
+    decide.take[1].line      = make_line(tags[victim_way], s3_q.set);
+    decide.take[1].set       = s3_q.set;
+    decide.take[1].way       = victim_way;
     walk_result            = '0;
     events                 = '0;
     invalidated            = '0;
@@ -719,6 +804,10 @@ module sau_l2_tag
     dreq.read_line         = req.op == L2_READ_LINE;
     dreq.set               = s3_q.set;
     dreq.way               = hit_way;
+    dreq.tracker           = (s3_q.source == SRC_FILL) ? s3_q.tracker :
+                             (s3_q.source == SRC_WALK) ? first_free : second_free;
+    dreq.victim_line       = (s3_q.source == SRC_WALK) ? s3_q.line :
+                             make_line(tags[victim_way], s3_q.set);
     dreq.port              = req.port;
     dreq.tag               = req.tag;
     dreq.store             = is_store;
@@ -749,7 +838,6 @@ module sau_l2_tag
       dreq.read_line        = 1'b0;
       dreq.store            = 1'b0;
       dreq.fill             = 1'b1;
-      dreq.tracker          = s3_q.tracker;
       dreq.way              = s3_q.way;
 
     end else if (s3_q.source == SRC_WALK) begin
@@ -768,7 +856,6 @@ module sau_l2_tag
             walk_result.retry = 1'b1;
           end else begin
             decide.take[0].valid     = 1'b1;
-            decide.take[0].tracker   = first_free;
             decide.take[0].kind      = L2_TRK_CLEAN;
             decide.take[0].walk      = 1'b1;
             decide.take[0].writeback = 1'b1;
@@ -777,8 +864,6 @@ module sau_l2_tag
             walk_result.writeback    = 1'b1;
             events.writeback         = 1'b1;
             dreq.victim              = 1'b1;
-            dreq.tracker             = first_free;
-            dreq.victim_line         = s3_q.line;
           end
         end
       end else if (valid_ways[walk_way] && (s3_q.walk_kind == L2_MAINT_FLUSH)) begin
@@ -787,7 +872,6 @@ module sau_l2_tag
         end else begin
           // A clean line without sharers leaves nothing for its tracker
           decide.take[0].valid     = dirty_ways[walk_way] || (|sharers[walk_way]);
-          decide.take[0].tracker   = first_free;
           decide.take[0].kind      = L2_TRK_EVICT;
           decide.take[0].walk      = 1'b1;
           decide.take[0].writeback = dirty_ways[walk_way];
@@ -800,8 +884,6 @@ module sau_l2_tag
           events.writeback         = dirty_ways[walk_way];
           invalidated              = sharers[walk_way];
           dreq.victim              = dirty_ways[walk_way];
-          dreq.tracker             = first_free;
-          dreq.victim_line         = s3_q.line;
         end
       end
 
@@ -847,7 +929,6 @@ module sau_l2_tag
         new_sharers[hit_way] = kept_sharers;
       end else if (first_free_valid) begin
         decide.take[0].valid     = 1'b1;
-        decide.take[0].tracker   = first_free;
         decide.take[0].kind      = L2_TRK_INV;
         decide.take[0].sharers   = to_invalidate;
         decide.take[0].way       = hit_way;
@@ -871,15 +952,9 @@ module sau_l2_tag
 
       // Miss
       decide.take[0].valid     = 1'b1;
-      decide.take[0].tracker   = first_free;
       decide.take[0].kind      = L2_TRK_FILL;
       decide.take[0].way       = victim_way;
       decide.take[1].valid     = victim_work;
-      decide.take[1].tracker   = second_free;
-      decide.take[1].kind      = L2_TRK_EVICT;
-      decide.take[1].writeback = victim_dirty;
-      decide.take[1].sharers   = victim_sharers;
-      decide.take[1].way       = victim_way;
       new_valid[victim_way]    = 1'b0;
       new_dirty[victim_way]    = 1'b0;
       new_sharers[victim_way]  = '0;
@@ -890,8 +965,6 @@ module sau_l2_tag
       events.writeback         = victim_dirty;
       invalidated              = victim_sharers;
       dreq.victim              = victim_dirty;
-      dreq.tracker             = second_free;
-      dreq.victim_line         = make_line(tags[victim_way], s3_q.set);
       dreq.way                 = victim_way;
     end
 
@@ -922,15 +995,19 @@ module sau_l2_tag
     end
   end
 
+  // Valid, dirty and tree bits are written a cycle late from a copy of the
+  // decision register, which keeps the late outcome off the enables of every
+  // set. The compare and decision stages take the decision register's row
+  // meanwhile.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       dirty_q <= '0;
       tree_q  <= '0;
-    end else if (s3_valid_q) begin
-      valid_q[s3_q.set[SetAddrW-1:0]] <= new_valid;
-      dirty_q[s3_q.set[SetAddrW-1:0]] <= new_dirty;
-      tree_q[s3_q.set[SetAddrW-1:0]]  <= new_tree;
+    end else if (state_write_q.valid) begin
+      valid_q[state_write_q.set[SetAddrW-1:0]] <= state_write_q.valid_ways;
+      dirty_q[state_write_q.set[SetAddrW-1:0]] <= state_write_q.dirty_ways;
+      tree_q[state_write_q.set[SetAddrW-1:0]]  <= state_write_q.tree;
     end
   end
 
@@ -958,6 +1035,18 @@ module sau_l2_tag
       decided_valid_q  <= s3_valid_q;
       decided_take_q   <= s3_valid_q ? decide.take : '0;
       decided_parked_q <= s3_valid_q && decide.park.park && !readmitted;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_write_q <= '0;
+    end else begin
+      state_write_q.valid      <= s3_valid_q;
+      state_write_q.set        <= s3_q.set;
+      state_write_q.valid_ways <= new_valid;
+      state_write_q.dirty_ways <= new_dirty;
+      state_write_q.tree       <= new_tree;
     end
   end
 

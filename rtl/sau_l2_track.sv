@@ -29,6 +29,7 @@ module sau_l2_track
   input  logic                                           readmit_take_i,
   input  sau_l2_decide_t                                 decide_i,
   input  sau_l2_hazard_t                                 hazard_i,
+  input  sau_l2_hazard_t                                 hazard_next_i,
 
   // Data path
   input  logic [TrackerW-1:0] fill_tracker_i,
@@ -82,8 +83,10 @@ module sau_l2_track
   logic             [Trackers-1:0][ Trackers-1:0]             trk_older_q;
   logic             [Trackers-1:0][    Beats-1:0][ChunkW-1:0] gather_q;
   logic             [WbCountW-1:0]                            wb_free_q;
+  logic                                                       wb_taken_q;
   logic             [         1:0]                            aged_valid_q;
   logic             [         1:0][ TrackerW-1:0]             aged_tracker_q;
+  logic             [         1:0][   L2WayW-1:0]             aged_way_q;
 
   // ==========================================================================
   // Park buffer state
@@ -121,7 +124,7 @@ module sau_l2_track
   // Write-back errors are logged by the memory port
   logic unused_wb_error;
   assign unused_wb_error = wb_done_i.error;
-  assign wb_free_o       = wb_free_q != '0;
+  assign wb_free_o       = wb_free_q > WbCountW'(wb_taken_q);
   assign walk_busy_o     = |(trk_valid_q & trk_walk_q);
 
   // ==========================================================================
@@ -233,8 +236,24 @@ module sau_l2_track
   // ==========================================================================
   // Tracker work and ends
   // ==========================================================================
+  // Acknowledgments are counted in the cycle after they arrive. They come
+  // late from the port inputs through the output queues, and the same
+  // cycle's ends feed the readiness of every park entry.
+  sau_l2_inv_ack_t [NumCores-1:0] ack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumCores; port++) begin
+        ack_q[port] <= inv_ack_i[port];
+      end
+    end
+  end
+
   logic [Trackers-1:0][SharerW-1:0] pending_next;
   logic [Trackers-1:0][SharerW-1:0] sent_next;
+  logic [Trackers-1:0][SharerW-1:0] acked;
   logic [Trackers-1:0]              wb_next;
   logic [Trackers-1:0]              trk_end;
   logic [Trackers-1:0]              work_done;
@@ -244,12 +263,14 @@ module sau_l2_track
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
       pending_next[tracker] = trk_pending_q[tracker];
       sent_next[tracker]    = trk_sent_q[tracker];
+      acked[tracker]        = '0;
       for (int unsigned port = 0; port < NumCores; port++) begin
+        acked[tracker][port] = ack_q[port].valid && (32'(ack_q[port].tracker) == tracker);
         if (inv_grant_i[port] && inv_o[port].valid && (32'(offer_tracker[port]) == tracker)) begin
           pending_next[tracker][port] = 1'b0;
           sent_next[tracker][port]    = 1'b1;
         end
-        if (inv_ack_i[port].valid && (32'(inv_ack_i[port].tracker) == tracker)) begin
+        if (acked[tracker][port]) begin
           sent_next[tracker][port] = 1'b0;
         end
       end
@@ -257,7 +278,10 @@ module sau_l2_track
                          !(wb_done_i.valid && (32'(wb_done_i.tracker) == tracker));
 
       // A fill ends at its decision or when its read fails, the other kinds
-      // when their invalidations are gone and the write-back is answered
+      // when their invalidations are gone and the write-back is answered.
+      // A grant only moves a bit from pending to sent, so the end is taken
+      // from both registers and the counted acknowledgments, which keeps the
+      // grant, late from the port resets, off the end.
       if (trk_kind_q[tracker] == L2_TRK_FILL) begin
         trk_end[tracker] = trk_valid_q[tracker] &&
                            ((decide_i.fill_passed && (32'(decide_i.fill_tracker) == tracker)) ||
@@ -265,8 +289,10 @@ module sau_l2_track
         work_done[tracker] = (fill_take_i && (32'(fill_offer_o.tracker) == tracker)) ||
                              fill_failed[tracker];
       end else begin
-        trk_end[tracker] = trk_valid_q[tracker] && (pending_next[tracker] == '0) &&
-                           (sent_next[tracker] == '0) && !wb_next[tracker];
+        trk_end[tracker] = trk_valid_q[tracker] &&
+                           (((trk_pending_q[tracker] | trk_sent_q[tracker]) &
+                             ~acked[tracker]) == '0) &&
+                           !wb_next[tracker];
         work_done[tracker] = trk_end[tracker];
       end
     end
@@ -279,20 +305,33 @@ module sau_l2_track
   logic [TrackerW-1:0] first_free;
   logic [TrackerW-1:0] second_free;
 
+  // The free trackers below each tracker pick the first and second free
+  // ones in parallel, then their indexes are ORed together
+  logic [Trackers-1:0] free_trackers;
+  logic [Trackers-1:0] first_free_hot;
+  logic [Trackers-1:0] second_free_hot;
+
   always_comb begin
-    first_free_valid  = 1'b0;
-    second_free_valid = 1'b0;
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      free_trackers[tracker] = !trk_valid_q[tracker];
+    end
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      first_free_hot[tracker]  = free_trackers[tracker] &&
+                                 ((free_trackers & ((Trackers'(1) << tracker) - Trackers'(1))) == '0);
+      second_free_hot[tracker] = free_trackers[tracker] &&
+                                 $onehot(free_trackers & ((Trackers'(1) << tracker) - Trackers'(1)));
+    end
+
+    first_free_valid  = |first_free_hot;
+    second_free_valid = |second_free_hot;
     first_free        = '0;
     second_free       = '0;
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      if (!trk_valid_q[tracker]) begin
-        if (!first_free_valid) begin
-          first_free_valid = 1'b1;
-          first_free       = TrackerW'(tracker);
-        end else if (!second_free_valid) begin
-          second_free_valid = 1'b1;
-          second_free       = TrackerW'(tracker);
-        end
+      if (first_free_hot[tracker]) begin
+        first_free |= TrackerW'(tracker);
+      end
+      if (second_free_hot[tracker]) begin
+        second_free |= TrackerW'(tracker);
       end
     end
   end
@@ -335,18 +374,20 @@ module sau_l2_track
         end
       end
 
-      // Trackers taken by the decision
-      for (int unsigned take = 0; take < 2; take++) begin
-        if (decide_i.take[take].valid) begin
-          trk_valid_q[decide_i.take[take].tracker]    <= 1'b1;
-          trk_read_q[decide_i.take[take].tracker]     <= decide_i.take[take].kind == L2_TRK_FILL;
-        end
+      // Trackers taken by the decision, which takes only the first two free
+      // ones. Indexing by them keeps the take's tracker field off the enables.
+      if (decide_i.take[0].valid) begin
+        trk_valid_q[first_free] <= 1'b1;
+      end
+      if (decide_i.take[1].valid) begin
+        trk_valid_q[second_free] <= 1'b1;
       end
 
       // The other fields of a take are loaded into the first two free
       // trackers every cycle, like the allocation fields below
       if (first_free_valid) begin
         trk_kind_q[first_free]     <= decide_i.take[0].kind;
+        trk_read_q[first_free]     <= decide_i.take[0].kind == L2_TRK_FILL;
         trk_walk_q[first_free]     <= decide_i.take[0].walk;
         trk_beats_q[first_free]    <= '0;
         trk_error_q[first_free]    <= 1'b0;
@@ -358,6 +399,7 @@ module sau_l2_track
       end
       if (second_free_valid) begin
         trk_kind_q[second_free]     <= decide_i.take[1].kind;
+        trk_read_q[second_free]     <= decide_i.take[1].kind == L2_TRK_FILL;
         trk_walk_q[second_free]     <= decide_i.take[1].walk;
         trk_beats_q[second_free]    <= '0;
         trk_error_q[second_free]    <= 1'b0;
@@ -370,11 +412,14 @@ module sau_l2_track
 
       // Ages of the trackers taken in the cycle before. A fill cannot be
       // gathered that soon, so the late update is never seen, and it keeps
-      // the age matrix off the decision's path.
+      // the age matrix off the decision's path. A tracker that ends in this
+      // cycle may still be marked older. Its bit is never read while it is
+      // free or in the cycle after its next take, and the age update of that
+      // take clears it.
       for (int unsigned take = 0; take < 2; take++) begin
         if (aged_valid_q[take]) begin
           for (int unsigned other = 0; other < Trackers; other++) begin
-            trk_older_q[other][aged_tracker_q[take]] <= trk_valid_q[other] && !trk_end[other];
+            trk_older_q[other][aged_tracker_q[take]] <= trk_valid_q[other];
             trk_older_q[aged_tracker_q[take]][other] <= 1'b0;
           end
         end
@@ -389,12 +434,22 @@ module sau_l2_track
     if (first_free_valid) begin
       trk_line_q[first_free] <= decide_i.take[0].line;
       trk_set_q[first_free]  <= decide_i.take[0].set;
-      trk_way_q[first_free]  <= decide_i.take[0].way;
     end
     if (second_free_valid) begin
       trk_line_q[second_free] <= decide_i.take[1].line;
       trk_set_q[second_free]  <= decide_i.take[1].set;
-      trk_way_q[second_free]  <= decide_i.take[1].way;
+    end
+  end
+
+  // The way comes last out of the victim choice, so it is written a cycle
+  // after the take. Nothing reads it in that cycle: the decision masks the
+  // trackers taken the cycle before and takes their way from its own
+  // register, and a fill is not gathered that soon.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned take = 0; take < 2; take++) begin
+      if (aged_valid_q[take]) begin
+        trk_way_q[aged_tracker_q[take]] <= aged_way_q[take];
+      end
     end
   end
 
@@ -410,14 +465,27 @@ module sau_l2_track
     end
   end
 
-  // Write-back buffers
+  always_ff @(posedge clk_i) begin
+    for (int unsigned take = 0; take < 2; take++) begin
+      aged_way_q[take] <= decide_i.take[take].way;
+    end
+  end
+
+  // Write-back buffers. The count takes a decision's buffer a cycle late,
+  // from a register, and the free flag subtracts that register meanwhile.
+  // The late takes thus reach one flop and no adder.
+  logic [1:0] wb_taken;
+
+  assign wb_taken[0] = decide_i.take[0].valid && decide_i.take[0].writeback;
+  assign wb_taken[1] = decide_i.take[1].valid && decide_i.take[1].writeback;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_free_q <= WbCountW'(WbBuffers);
+      wb_free_q  <= WbCountW'(WbBuffers);
+      wb_taken_q <= 1'b0;
     end else begin
-      wb_free_q <= wb_free_q + WbCountW'(wb_done_i.valid) -
-                   WbCountW'(decide_i.take[0].valid && decide_i.take[0].writeback) -
-                   WbCountW'(decide_i.take[1].valid && decide_i.take[1].writeback);
+      wb_free_q  <= wb_free_q + WbCountW'(wb_done_i.valid) - WbCountW'(wb_taken_q);
+      wb_taken_q <= |wb_taken;
     end
   end
 
@@ -427,11 +495,13 @@ module sau_l2_track
   logic [Entries-1:0][Entries-1:0] entry_older_than;
   logic [Entries-1:0]              eligible;
   logic [Entries-1:0]              held;
+  logic [Entries-1:0]              held_q;
   logic [Entries-1:0]              line_failed;
-  logic                            park_ready;
+  logic [Trackers-1:0]             trk_done;
   logic                            park_failed;
-  logic                            trk_taken_now;
   logic [ EntryW-1:0]              park_entry;
+  logic [Entries-1:0]              entry_fresh_q;
+  logic                            ended_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -452,18 +522,20 @@ module sau_l2_track
 
     // The oldest ready entry is withheld, and no younger one offered, while
     // the compare stage holds a possible writer of its macro pair at another
-    // line. The compares are made for every entry ahead of the pick.
+    // line. The hold is registered from the tag-read stage's hazard, which is
+    // the compare stage's in the next cycle. An entry parked at that edge
+    // has a stale hold, but it is not ready before the cycle after.
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      held[entry] = hazard_i.valid && (entry_req_q[entry].status == L2_ST_OK) &&
-                    !entry_bus_error_q[entry] &&
-                    (entry_req_q[entry].addr[LineOffW+BankBits] == hazard_i.pair) &&
-                    (entry_line_q[entry] != hazard_i.line);
+      held[entry] = hazard_next_i.valid && (entry_req_q[entry].status == L2_ST_OK) &&
+                    !entry_bus_error_q[entry] && !line_failed[entry] &&
+                    (entry_req_q[entry].addr[LineOffW+BankBits] == hazard_next_i.pair) &&
+                    (entry_line_q[entry] != hazard_next_i.line);
     end
 
     readmit_o = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       if (eligible[entry] && !(|(eligible & entry_older_than[entry]))) begin
-        readmit_o.valid     = !held[entry];
+        readmit_o.valid     = !held_q[entry];
         readmit_o.entry     = EntryW'(entry);
         readmit_o.bus_error = entry_bus_error_q[entry];
         readmit_o.req       = entry_req_q[entry];
@@ -471,34 +543,33 @@ module sau_l2_track
     end
   end
 
-  // Readiness of the entry the decision parks, which must see the events
-  // of its own cycle
+  // Trackers whose work is done as their registers show it: ended, or a
+  // fill already admitted. A tracker taken at the last edge shows neither.
   always_comb begin
-    park_entry    = decide_i.park.entry;
-    trk_taken_now = 1'b0;
-    for (int unsigned take = 0; take < 2; take++) begin
-      if (decide_i.take[take].valid &&
-          (decide_i.take[take].tracker == decide_i.park.wait_tracker)) begin
-        trk_taken_now = 1'b1;
-      end
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      trk_done[tracker] = !trk_valid_q[tracker] ||
+                          ((trk_kind_q[tracker] == L2_TRK_FILL) && trk_admitted_q[tracker]);
     end
-    case (decide_i.park.wait_kind)
-      // A tracker taken by this decision still holds its last user's state
-      L2_WAIT_TRACKER: begin
-        park_ready = !trk_taken_now &&
-                     (work_done[decide_i.park.wait_tracker] ||
-                      ((trk_kind_q[decide_i.park.wait_tracker] == L2_TRK_FILL) &&
-                       trk_admitted_q[decide_i.park.wait_tracker]));
-      end
-      L2_WAIT_FREE: park_ready = any_end;
-      default:      park_ready = 1'b0;
-    endcase
+  end
+
+  always_comb begin
+    park_entry  = decide_i.park.entry;
     park_failed = 1'b0;
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
       if (fill_failed[tracker] &&
           (trk_line_q[tracker] == decide_i.park.req.addr[L2AddrW-1:LineOffW])) begin
         park_failed = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= '0;
+      ended_q <= 1'b0;
+    end else begin
+      held_q  <= held;
+      ended_q <= any_end;
     end
   end
 
@@ -512,12 +583,26 @@ module sau_l2_track
       entry_flight_q    <= '0;
       entry_bus_error_q <= '0;
       entry_older_q     <= '0;
+      entry_fresh_q     <= '0;
     end else begin
+      entry_fresh_q <= '0;
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (entry_wait_q[entry] == L2_WAIT_TRACKER && work_done[entry_tracker_q[entry]]) begin
           entry_ready_q[entry] <= 1'b1;
         end
         if (entry_wait_q[entry] == L2_WAIT_FREE && any_end) begin
+          entry_ready_q[entry] <= 1'b1;
+        end
+
+        // An entry parked at the last edge catches up on the events of its
+        // decision's cycle, which its park did not wait for. Its readiness is
+        // a cycle late, so the late outcome of the decision reaches only the
+        // write enables of the park.
+        if (entry_fresh_q[entry] && (entry_wait_q[entry] == L2_WAIT_TRACKER) &&
+            trk_done[entry_tracker_q[entry]]) begin
+          entry_ready_q[entry] <= 1'b1;
+        end
+        if (entry_fresh_q[entry] && (entry_wait_q[entry] == L2_WAIT_FREE) && ended_q) begin
           entry_ready_q[entry] <= 1'b1;
         end
 
@@ -546,8 +631,9 @@ module sau_l2_track
         entry_wait_q[park_entry]    <= decide_i.park.wait_kind;
         entry_ahead_q[park_entry]   <= decide_i.park.wait_entry;
         entry_tracker_q[park_entry] <= decide_i.park.wait_tracker;
-        entry_ready_q[park_entry]   <= park_ready;
+        entry_ready_q[park_entry]   <= 1'b0;
         entry_flight_q[park_entry]  <= 1'b0;
+        entry_fresh_q[park_entry]   <= 1'b1;
         if (!decide_i.park.readmitted) begin
           entry_bus_error_q[park_entry] <= park_failed;
           for (int unsigned other = 0; other < Entries; other++) begin
@@ -639,13 +725,18 @@ module sau_l2_track
     $error("bank %0d: write-back answer for tracker %0d without one open", Bank, wb_done_i.tracker);
 
   a_wb_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wb_free_q) <= WbBuffers)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(wb_free_q) <= WbBuffers) && (wb_free_q >= WbCountW'(wb_taken_q)))
   else $error("bank %0d: write-back buffer count %0d out of range", Bank, wb_free_q);
+
+  a_one_wb_per_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wb_taken))
+  else $error("bank %0d: two write-back buffers taken by one decision", Bank);
 
   a_wb_taken_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (decide_i.take[0].valid && decide_i.take[0].writeback) ||
-    (decide_i.take[1].valid && decide_i.take[1].writeback) |-> wb_free_q != '0)
+    (decide_i.take[1].valid && decide_i.take[1].writeback) |-> wb_free_o)
   else $error("bank %0d: write-back buffer taken while none is free", Bank);
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port_check
@@ -661,11 +752,35 @@ module sau_l2_track
                                    (inv_grant_i[port] &&
                                     (offer_tracker[port] == inv_ack_i[port].tracker))))
       else $error("bank %0d: invalidation of port %0d acknowledged that was not sent", Bank, port);
+
+      a_ack_counted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ack_q[port].valid |-> trk_valid_q[ack_q[port].tracker] &&
+                              trk_sent_q[ack_q[port].tracker][port] &&
+                              !trk_pending_q[ack_q[port].tracker][port])
+      else $error("bank %0d: invalidation of port %0d counted that was not sent", Bank, port);
     end else begin : g_accelerator
       a_no_ack :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !inv_ack_i[port].valid)
       else $error("bank %0d: invalidation acknowledged by accelerator port %0d", Bank, port);
     end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry_check
+    a_hold_current :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eligible[entry] |-> held_q[entry] == (hazard_i.valid &&
+                                            (entry_req_q[entry].status == L2_ST_OK) &&
+                                            !entry_bus_error_q[entry] &&
+                                            (entry_req_q[entry].addr[LineOffW+BankBits] ==
+                                             hazard_i.pair) &&
+                                            (entry_line_q[entry] != hazard_i.line)))
+    else $error("bank %0d: registered hold of entry %0d differs from the hazard", Bank, entry);
+
+    a_fresh_not_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_fresh_q[entry] |-> entry_valid_q[entry] && !entry_ready_q[entry])
+    else $error("bank %0d: entry %0d ready in the cycle after its park", Bank, entry);
   end
 
   a_fill_request_stable :

@@ -185,6 +185,7 @@ package l2_bank_agents_pkg;
     int              other_percent;
     bit              hold_acks;
     int              grants;
+    int              last_ack_cycle;
 
     function new(bank_shape shape, bank_model model);
       this.shape = shape;
@@ -201,8 +202,9 @@ package l2_bank_agents_pkg;
         other_until[p] = 0;
         in_reset[p]    = 0;
       end
-      hold_acks = 0;
-      grants    = 0;
+      hold_acks      = 0;
+      grants         = 0;
+      last_ack_cycle = -1;
     endfunction
 
     // A port in reset drops its invalidation at once
@@ -217,6 +219,7 @@ package l2_bank_agents_pkg;
         if (busy[p] && cycle >= ack_at[p] && (!hold_acks || in_reset[p])) begin
           vif.inv_ack[p].valid   = 1'b1;
           vif.inv_ack[p].tracker = tracker[p];
+          last_ack_cycle         = cycle;
         end
       end
     endfunction
@@ -229,6 +232,7 @@ package l2_bank_agents_pkg;
         if (vif.inv_grant[p] && in_reset[p] && chance(50)) begin
           vif.inv_ack[p].valid   = 1'b1;
           vif.inv_ack[p].tracker = vif.inv[p].tracker;
+          last_ack_cycle         = cycle;
         end
       end
     endfunction

@@ -449,11 +449,16 @@ package l2_bank_env_pkg;
       wait_quiet("empty mask");
       expect_latency(item, HitCycles, "empty mask");
 
-      // Without keep the writer's own copy goes first
+      // Without keep the writer's own copy goes first. The acknowledgment
+      // counts a cycle after it arrives and the parked write is re-admitted
+      // in the cycle after that, so it is answered 7 cycles after the ack.
       send(item, core(0), L2_WRITE, line, 16, 16'hffff, random_chunk(), 0, 0);
       wait_quiet("write without keep");
       model.check(item.answer_cycle - item.accept_cycle > HitCycles, cycle,
                   "write without keep by a sharer answered at the hit latency");
+      model.check(item.answer_cycle == responder.last_ack_cycle + 7, cycle,
+                  $sformatf("write answered %0d cycles after its invalidation's ack, expected 7",
+                            item.answer_cycle - responder.last_ack_cycle));
       end_test("latency");
     endtask
 
