@@ -242,10 +242,12 @@ walker step that would read data is held while the compare stage holds a
 possible writer of its macro pair. A re-admission is held only for another
 line, and a walker step for any line of the pair. A held source gives the
 cycle to the next one, and no younger park entry takes its place. The
-trackers make the re-admission's hold themselves, comparing every entry's
-line with ``hazard_o`` before the oldest is picked, because the path from
-the park buffer through ``new_accept_o`` into the ingress is the longest of
-the block.
+trackers make the re-admission's hold themselves, because the path from the
+park buffer through ``new_accept_o`` into the ingress is the longest of the
+block. They compare every entry's line with ``hazard_next_o`` and register
+the result, which is the hold against ``hazard_o`` in the next cycle. The
+hold of an entry that parks at that edge is stale, but such an entry is
+never ready in the cycle after its park.
 ``new_accept_o`` is high when no higher source takes the cycle and the free
 park entries outnumber the new requests in stages 1 to 3.
 
@@ -263,9 +265,20 @@ results are registered. The decision corrects them for the decision one
 cycle ahead from a register of that decision's outcome: its new valid,
 dirty, tree and sharer values when the set is the same, the trackers it
 took, and the park entry it filled. The sharer files are written by every
-decision with the set's whole row. The compare stage takes the row from
-the previous decision's register when the sets match, because the
-register file returned the old row in that cycle.
+decision with the set's whole row. The valid, dirty and tree flops are
+written in the cycle after the decision from a copy of the decision
+register, so the late outcome never reaches the enables of the 64 sets.
+The compare stage takes the sharer row and the valid, dirty and tree bits
+from the decision register when the sets match, because neither store holds
+that decision yet.
+
+The compare stage registers its same-set flag once for each group of
+corrected state (valid, dirty, tree, and the sharers of each way). These
+copies and the copy of the decision register carry the ``keep`` attribute,
+so synthesis does not join them and no select needs a buffer tree. The free
+trackers, the lowest free park entry and the lowest ways of a mask are
+picked one-hot with their indexes ORed together, which synthesis builds
+without a chain of muxes.
 
 The decision takes the outcomes of the specification in order. The victim
 is the lowest invalid way that is not excluded, else the tree's way when it
@@ -301,14 +314,22 @@ stays offered until it is taken. The gathered fill is offered in the cycle
 after its last beat, the oldest tracker first. Invalidations are offered
 from the cycle in which the taking request is in the data-out stage. A
 granted invalidation waits for its acknowledgment, which may come in the
-cycle of the grant.
+cycle of the grant. The trackers register the acknowledgments and count
+them one cycle later, and a tracker's end is taken from its pending and
+sent bits less the counted acknowledgments, never from the grant. The port
+inputs reach both through the output queues, and the ends feed the
+readiness of every park entry.
 
 A park entry records its request, its line and what it waits for. An entry
 waiting for a tracker is ready when that tracker's work is done (the fill
 admitted, or the tracker ended), an entry waiting for the free trackers is
-ready when any tracker ends, and both are ready at once when that happens
-in the cycle they park. A chained entry is ready once the entry ahead of it
-has left. A fill whose beats carry an error marks every entry of its line
+ready when any tracker ends, and a chained entry is ready once the entry
+ahead of it has left. A new entry is written not ready. In the cycle after
+its park it also reads its tracker's registers (ended, or a fill already
+admitted), or a registered flag of a tracker end in the cycle of its park,
+and is ready at the end of that cycle when either shows the work done. The
+late outcome of the decision therefore reaches only the write enables of
+the park. A fill whose beats carry an error marks every entry of its line
 with the bus error, including one that parks in the same cycle.
 
 The bank counts its free write-back buffers. A buffer is taken by the
@@ -345,7 +366,9 @@ written the cycle before   written two cycles before     ``older_line_q``
 
 Forwarding compares the location (pair and row) rather than the line address,
 because the decision hands the data path a set and a way. Requests that only
-read are not forwarding sources, since the macro holds the same line.
+read are not forwarding sources, since the macro holds the same line. Each
+64-bit word of the old line has its own registered copy of the source
+selects, so that no select drives the whole line.
 
 Note that the third source is never needed for correct data. The macro
 already holds a row written two cycles before the data-out stage when it is
@@ -379,33 +402,41 @@ Counter events                                         ``events_o`` is high in t
 3.6 Checks run
 --------------
 
-The data path has its own testbench (``dv/unit/l2_data``), which drives it
-as the decision would, with the data hazard rule, and checks every response,
-victim line and end against an in-order line model. It was also run against
-planted faults in a copy of the data path (forwarding priority, forwarding
-compare, atomic result, read mask), and each was caught. The bank is checked
-by the bank testbench and the top-level tests. The results of the last runs
-are listed below.
+The bank is checked by the bank testbench, which covers the data path, and
+by the top-level tests. The results of the last runs, all on the same
+sources, are listed below.
 
 =============================================  ==========================================================
 Run                                            Result
 =============================================  ==========================================================
 Lint of the L2 build                           no warning from either tool
 Elaboration check of the L2 build              passed
-Data path testbench, simulator of record       303,153 checks passed, none failed
-Data path testbench, Verilator                 303,075 checks passed, none failed
-Bank testbench, full and formal size           1,216,632 checks passed, none failed
-Bank testbench, Verilator                      1,217,519 checks passed, none failed
-Top-level tests, simulator of record           35 runs passed, none failed
-Top-level tests, Verilator                     35 runs passed, none failed
-Synthesis of the L2 build, slow corner         2,222 ps met with 4 ps to spare by the layout estimate
+Bank testbench, full and formal size           1,212,824 checks passed, none failed
+Bank testbench, Verilator                      1,207,260 checks passed, none failed
+Top-level tests, simulator of record           54 runs passed, none failed
+Top-level tests, Verilator                     54 runs passed, none failed
+Synthesis of the L2 build, slow corner         every bank unit met before repair (table below)
 =============================================  ==========================================================
 
-Before repair, the longest paths of the bank run from the decision into the
-trackers' state (about 210 ps short of the period on the ideal clock), and
-the layout estimate closes them. The formal size of the bank is linted by
-slang only, because Verilator warns of index widths there that the shipped
-builds do not have.
+The synthesis report gives the worst setup slack of each bank unit below, on
+the ideal clock of 2,222 ps with its 100 ps of setup uncertainty and before
+any repair. The layout estimate meets the clock with 31 ps to spare.
+
+=================  ===========  ============================================================
+Unit               Worst slack  Worst path
+=================  ===========  ============================================================
+``u_tag``          +58.1 ps     tracker valid, through the decision, into ``state_write_q``
+``u_track``        +36.5 ps     tracker valid, through the decision, into ``trk_valid_q``
+``u_data``         +99.8 ps     word select copy, through the ALU, into ``write_line_q``
+=================  ===========  ============================================================
+
+These figures moved by up to 130 ps between runs whose sources differed only
+in logic off these paths, because synthesis spends on area the slack that
+it expects to be spare. The deepest logic of the bank is the decision
+itself, from the tracker and set state to the take of a tracker.
+
+The formal size of the bank is linted by slang only, because Verilator warns
+of index widths there that the shipped builds do not have.
 
 4 Memory port, walker and register decisions
 ============================================
