@@ -479,9 +479,10 @@ module sau_l2_ingress
     logic room_kept;
     logic epoch_free_d;
 
-    // A pop always leaves room, because a push never fills the last entry
-    // while it is popped. The pop is therefore only the last term of ready,
-    // and the epoch after the next one gains no admission in this cycle.
+    // A pop always leaves room, because the queue never holds more than
+    // Depth entries with the push counted. The pop is therefore only the
+    // last term of ready, and the epoch after the next one gains no
+    // admission in this cycle.
     assign room_kept    = in_reset[p] || (count_kept < QueueCountW'(Depth));
     assign epoch_free_d = flight_d[epoch_d+1'b1] == '0;
 
