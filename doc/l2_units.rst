@@ -420,14 +420,15 @@ Synthesis of the L2 build, slow corner         every bank unit met before repair
 
 The synthesis report gives the worst setup slack of each bank unit below, on
 the ideal clock of 2,222 ps with its 100 ps of setup uncertainty and before
-any repair. The layout estimate meets the clock with 31 ps to spare.
+any repair. No endpoint of the L2 build misses, and the layout estimate
+meets the clock with 10 ps to spare.
 
 =================  ===========  ============================================================
 Unit               Worst slack  Worst path
 =================  ===========  ============================================================
-``u_tag``          +58.1 ps     tracker valid, through the decision, into ``state_write_q``
-``u_track``        +36.5 ps     tracker valid, through the decision, into ``trk_valid_q``
-``u_data``         +99.8 ps     word select copy, through the ALU, into ``write_line_q``
+``u_tag``          +29.4 ps     tracker valid, through the decision, into the sharer files
+``u_track``        +23.8 ps     tracker valid, through the decision, into ``trk_pending_q``
+``u_data``         +96.7 ps     chunk offset, through the ALU, into ``write_line_q``
 =================  ===========  ============================================================
 
 These figures moved by up to 130 ps between runs whose sources differed only
