@@ -686,7 +686,7 @@ are listed only where a feature depends on them.
      - ``l2_walk_cg``
    * - Block and port resets (section 11)
      - ``l2_block_reset``, ``l2_port_reset``, ``l2_reset_parked``,
-       ``l2_random_reset``
+       ``l2_random_reset``, ``l2_cover_port_reset``
      - ``l2_port_reset_cg``
 
 7.3 Sampling
@@ -745,9 +745,10 @@ The observations that the cover points are built from are listed below.
        holds one, in the data stages when one is in the data-read or data-out
        stage, and in the output queue when the queue holds beats.
 
-The clean tracker carries no sharer vector, so a clean step over a shared
-line cannot be seen in the bank. ``l2_cover_walk`` samples that bin from
-the ports once a clean-all has passed a line that its sharer still holds.
+The tracker that a clean step takes shows no sharer vector, so a clean step
+over a shared line cannot be told in the bank. ``l2_cover_walk`` samples
+that bin from the ports, once a clean-all has passed a line that its sharer
+still holds.
 
 7.4 Cover points
 ----------------
@@ -795,3 +796,48 @@ bins.
    * - ``l2_response_cg``
      - 4 response kinds, 5 status codes
      - response beat taken
+
+7.5 Exclusions
+--------------
+
+No line, branch or bin of the L2 is excluded. The points that no run
+reaches are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Reason
+   * - Returns of ``response_kind`` in ``sau_l2_data``
+     - The coverage build counts none of them, although every response
+       takes its kind from this function and ``l2_response_cg`` sees data,
+       acknowledgment and atomic responses.
+   * - Single set in ``line_set`` of ``sau_l2_tag``
+     - The full configuration has 64 sets per bank, so the branch for a
+       bank without a set field is never taken.
+   * - Single set in ``pair_of`` of ``sau_l2_ingress``
+     - The same configuration constant.
+
+7.6 Results
+-----------
+
+The figures below were measured by ``make coverage`` over the 11 unit
+benches, the 64 cluster runs, the 20 fabric runs, the 42 dispatcher runs and
+the 54 L2 runs, 191 data files in all. The last two columns count
+``rtl/sau_l2*.sv`` alone, first with every run and then with the L2 runs
+alone.
+
+==========  ==========================  ========================  ========================
+Figure      ``rtl/``                    L2                        L2 runs alone
+==========  ==========================  ========================  ========================
+Lines       99.8 % (4,236 of 4,243)     99.6 % (1,664 of 1,670)   99.6 % (1,664 of 1,670)
+Branches    99.7 % (1,905 of 1,910)     99.5 % (767 of 771)       99.5 % (767 of 771)
+==========  ==========================  ========================  ========================
+
+Of the 115 bins of the L2's covergroups, 113 are hit. The two left,
+``l2_queue_cg.four_banks`` and ``l2_walk_cg.clean_x_shared``, are reached
+only by ``l2_cover_four_banks`` and ``l2_cover_walk``. Those tests pass in
+both simulators, but the run list cannot name them until the test
+selection of the L2 testbench passes the names it does not know to
+``create_cover_test``. Until then ``make coverage`` fails on these two bins.
