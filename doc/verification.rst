@@ -662,8 +662,8 @@ are listed only where a feature depends on them.
      - ``l2_same_word``, ``l2_jl1``, ``l2_random_collide``
      - ``l2_park_cg.wait_entry``, ``l2_park_cg.readmit_chained``
    * - Pipeline, hit and miss timing (sections 6.1 to 6.3, 6.9)
-     - ``l2_throughput``, ``l2_miss_timing``, ``l2_model_read_behind_fill``,
-       ``l2_model_read_behind_write``
+     - ``l2_throughput``, ``l2_miss_timing``, ``l2_miss_arvalid``,
+       ``l2_model_read_behind_fill``, ``l2_model_read_behind_write``
      - ``l2_access_cg``
    * - Decision, park buffer and re-admission (sections 6.4, 6.5)
      - ``l2_park_full``, ``l2_trackers_busy``, ``l2_model_late_parker``,
@@ -676,7 +676,8 @@ are listed only where a feature depends on them.
      - ``l2_inv_slot``, ``l2_line_beats``, ``l2_cover_four_banks``
      - ``l2_queue_cg``
    * - Drain (section 8)
-     - ``l2_drain_idle``, ``l2_random``, ``l2_random_collide``
+     - ``l2_drain_idle``, ``l2_drain_abandoned_stream``, ``l2_random``,
+       ``l2_random_collide``
      - ``l2_drain_cg``
    * - Memory port and bus errors (section 9)
      - ``l2_bus_errors``, ``l2_random``
@@ -686,7 +687,7 @@ are listed only where a feature depends on them.
      - ``l2_walk_cg``
    * - Block and port resets (section 11)
      - ``l2_block_reset``, ``l2_port_reset``, ``l2_reset_parked``,
-       ``l2_random_reset``, ``l2_cover_port_reset``
+       ``l2_reset_epochs``, ``l2_random_reset``, ``l2_cover_port_reset``
      - ``l2_port_reset_cg``
 
 7.3 Sampling
