@@ -420,15 +420,14 @@ Synthesis of the L2 build, slow corner         every bank unit met before repair
 
 The synthesis report gives the worst setup slack of each bank unit below, on
 the ideal clock of 2,222 ps with its 100 ps of setup uncertainty and before
-any repair. No endpoint of the L2 build misses, and the layout estimate
-meets the clock with 10 ps to spare.
+any repair. The layout estimate meets the clock with 2 ps to spare.
 
 =================  ===========  ============================================================
 Unit               Worst slack  Worst path
 =================  ===========  ============================================================
-``u_tag``          +29.4 ps     tracker valid, through the decision, into the sharer files
-``u_track``        +23.8 ps     tracker valid, through the decision, into ``trk_pending_q``
-``u_data``         +96.7 ps     chunk offset, through the ALU, into ``write_line_q``
+``u_tag``          +67.7 ps     tracker valid, through the decision, into the sharer files
+``u_track``        +33.8 ps     tracker valid, through the decision, into ``trk_walk_q``
+``u_data``         +60.5 ps     chunk offset, through the ALU, into ``write_line_q``
 =================  ===========  ============================================================
 
 These figures moved by up to 130 ps between runs whose sources differed only
@@ -508,13 +507,29 @@ can rely on, and each is checked in every test.
 Case                                                Reading checked
 ==================================================  ====================================================================
 Drain request falls in the acknowledgment cycle     an acknowledgment while the request is low, and a failure
-Drain raised after an abandoned one                 never acknowledged early; no upper bound until traffic stops
+Store leaving its drain count                       no later than the cycle before its first beat is on ``rsp_o``, and no earlier than its handshake + 6 or the cycle in which the beat 8 places ahead of it was taken, whichever is later
+Store discarded by a port reset                     leaves its count no earlier than its handshake + 6 or the reset's first cycle, whichever is earlier, and has no later bound
+Drain raised after an abandoned one                 acknowledged no later than the cycle after both the abandoned epoch's last store and every store handed over before the resulting flip have left their counts
+Earliest drain acknowledgment                       after every store handed over ahead of the earliest possible flip has left its count
+Abandoned drain                                     flipped when its latest flip lies before its fall, not flipped when its earliest flip lies after it, and otherwise taken to flip as late as the cycle before its fall
 Error answers (codes 1 to 3) and per-line order     exempt, since they never park
 ``ST_BUS_ERR`` answer                               only for a request whose line had a failed fill during its lifetime
 W beat and its AW                                   the W beat may share the AW's cycle, never lead it
 ``WRITEBACKS`` and ``MISSES`` at rest               equal to the bank's AW and AR bursts
 ``INVALIDATES`` at rest, no port reset              equal to the invalidation beats that the cores accepted
 AR of a line                                        never while a fill or an unanswered write-back of the line is open
+==================================================  ====================================================================
+
+The reset epoch test (``l2_reset_epochs``) keeps each port's epoch as
+section 11.2 of the specification gives it, and reads the ready rule as
+below. The rest of the block is idle during these checks.
+
+==================================================  ====================================================================
+Case                                                Reading checked
+==================================================  ====================================================================
+Handshake while the next epoch holds a request      a failure up to 7 cycles after the last R beat of that request's fill
+Request held back by the epoch rule                 taken no later than 11 cycles after the last R beat of the held request's fill
+Request presented in the first cycle after a reset  taken unless a request of the next epoch can still be in flight, a discarded hit counting up to 9 cycles after its handshake
 ==================================================  ====================================================================
 
 6 Bank testbench readings
