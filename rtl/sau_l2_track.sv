@@ -305,10 +305,12 @@ module sau_l2_track
   logic [TrackerW-1:0] first_free;
   logic [TrackerW-1:0] second_free;
 
-  // The free trackers below each tracker pick the first and second free
-  // ones in parallel, then their indexes are ORed together
+  // The first free tracker is the one with no free tracker below it, and
+  // the second is the first of those left. Both are picked in parallel and
+  // their indexes ORed together.
   logic [Trackers-1:0] free_trackers;
   logic [Trackers-1:0] first_free_hot;
+  logic [Trackers-1:0] other_free;
   logic [Trackers-1:0] second_free_hot;
 
   always_comb begin
@@ -316,10 +318,15 @@ module sau_l2_track
       free_trackers[tracker] = !trk_valid_q[tracker];
     end
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      first_free_hot[tracker]  = free_trackers[tracker] &&
-                                 ((free_trackers & ((Trackers'(1) << tracker) - Trackers'(1))) == '0);
-      second_free_hot[tracker] = free_trackers[tracker] &&
-                                 $onehot(free_trackers & ((Trackers'(1) << tracker) - Trackers'(1)));
+      first_free_hot[tracker] = free_trackers[tracker] &&
+                                ((free_trackers & ((Trackers'(1) << tracker) - Trackers'(1))) ==
+                                 '0);
+    end
+    other_free = free_trackers & ~first_free_hot;
+    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
+      second_free_hot[tracker] = other_free[tracker] &&
+                                 ((other_free & ((Trackers'(1) << tracker) - Trackers'(1))) ==
+                                  '0);
     end
 
     first_free_valid  = |first_free_hot;
