@@ -278,7 +278,8 @@ copies and the copy of the decision register carry the ``keep`` attribute,
 so synthesis does not join them and no select needs a buffer tree. The free
 trackers, the lowest free park entry and the lowest ways of a mask are
 picked one-hot with their indexes ORed together, which synthesis builds
-without a chain of muxes.
+without a chain of muxes. The picks use no ``$onehot``, which the proof
+front end does not take.
 
 The decision takes the outcomes of the specification in order. The victim
 is the lowest invalid way that is not excluded, else the tree's way when it
