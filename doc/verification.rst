@@ -832,8 +832,8 @@ alone.
 ==========  ==========================  ========================  ========================
 Figure      ``rtl/``                    L2                        L2 runs alone
 ==========  ==========================  ========================  ========================
-Lines       99.8 % (4,236 of 4,243)     99.6 % (1,664 of 1,670)   99.6 % (1,664 of 1,670)
-Branches    99.7 % (1,905 of 1,910)     99.5 % (767 of 771)       99.5 % (767 of 771)
+Lines       99.8 % (4,240 of 4,247)     99.6 % (1,668 of 1,674)   99.6 % (1,668 of 1,674)
+Branches    99.7 % (1,909 of 1,914)     99.5 % (771 of 775)       99.5 % (771 of 775)
 ==========  ==========================  ========================  ========================
 
 Of the 115 bins of the L2's covergroups, 113 are hit. The two left,
