@@ -24,9 +24,11 @@ export PLACE_PINS_ARGS   = -exclude right:*
 # ============================================================================
 # Timing repair
 # ============================================================================
-# Hold is repaired to 20 ps above zero, because detailed routing took 11 ps
-# from a macro write-address path that repair had left at 10 ps.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 60 ps above zero. The outputs' hold at BC is checked
+# against the virtual clock's WC insertion, and detailed routing took up to
+# 39 ps from output buffer chains that repair had left at 20 ps. The margin
+# holds for every endpoint, which cost some 95,000 more hold buffers.
+export HOLD_SLACK_MARGIN = 60
 
 # Slew and capacitance are repaired with a margin, so routing detours stay
 # under the platform's limits.
