@@ -34,7 +34,7 @@ The laid-out tops and their make targets are listed below.
 Target            Top                 Size         Macros  Cells (synthesis)
 ================  ==================  ===========  ======  ================
 ``pnr``           sau_cluster_layout  layout size  2       35,031
-``pnr-full``      sau_cluster         full         32      528,182
+``pnr-full``      sau_cluster         full         32      526,976
 ``pnr-fabric``    sau_fabric_if       full         none    308,564
 ``pnr-dispatch``  sau_dispatch        full         none    166,338
 ``pnr-l2``        sau_l2              full         28      585,885
@@ -78,23 +78,25 @@ set only when the layout settings export ``LAYOUT_CLOCK_LATENCY``. A given
 latency switches that estimate off, which left the cluster build's worst
 slack before repair 61 ps lower.
 
-The insertion delays in the constraints are listed below, with their
-source.
+The insertion delays in the constraints are listed below with their
+source, beside the insertion at WC of the tree that the runs of section 5
+built under them. The next run of each top should take its figures from
+the last column.
 
-================  ========  ========  ==========================================
-Target            Shortest  Longest   Source
-================  ========  ========  ==========================================
-``pnr``           235 ps    251 ps    clock tree report of ``make pnr``
-``pnr-full``      475 ps    489 ps    clock tree of the earlier ``make pnr-full``
-``pnr-fabric``    413 ps    421 ps    clock tree of the earlier ``make pnr-fabric``
-``pnr-dispatch``  420 ps    420 ps    estimate, from the fabric interface
-``pnr-l2``        480 ps    480 ps    estimate, from the full-size cluster
-================  ========  ========  ==========================================
+================  ========  =======  =====================================  ==========
+Target            Shortest  Longest  Source                                 Tree built
+================  ========  =======  =====================================  ==========
+``pnr``           235 ps    251 ps   first ``make pnr``, under an estimate  229–246 ps
+``pnr-full``      475 ps    489 ps   ``make pnr-full``, earlier run         499–537 ps
+``pnr-fabric``    413 ps    421 ps   ``make pnr-fabric``, earlier run       428–461 ps
+``pnr-dispatch``  420 ps    420 ps   estimate, from the fabric interface    401–422 ps
+``pnr-l2``        480 ps    480 ps   estimate, from the full-size cluster   not built
+================  ========  =======  =====================================  ==========
 
 The virtual clock has one latency for both corners, while the tree at BC
-is about half as deep (123 ps to 138 ps at the layout size). Outputs
-therefore need hold buffers at BC to cover the difference, and inputs keep
-a wide hold margin there.
+is about half as deep (123 ps to 138 ps at the layout size). Outputs with
+short paths can therefore need hold buffers at BC, while inputs keep a
+wide hold margin there.
 
 The requester resets (``req_rst_ni``) are sampled as data and are timed as
 data inputs. The block reset (``rst_ni``) is asserted asynchronously. Its
@@ -115,7 +117,7 @@ Setting                 Layout size  Full      Fabric    Dispatch  L2
 ======================  ===========  ========  ========  ========  ========
 Core utilization        45 %         40 %      40 %      50 %      40 %
 Placement density       0.60         0.56      0.56      0.62      0.56
-Hold margin             10 ps        20 ps     20 ps     20 ps     20 ps
+Hold margin             10 ps        60 ps     20 ps     20 ps     20 ps
 Slew and cap. margin    none         20 %      20 %      none      20 %
 Pins on the right edge  allowed      none      allowed   allowed   none
 ======================  ===========  ========  ========  ========  ========
@@ -123,8 +125,9 @@ Pins on the right edge  allowed      none      allowed   allowed   none
 The macro's hold time of 50 ps is a slow-corner figure that holds at BC as
 well, where it meets the fastest data paths of the block. Repair stops at
 the margin, and with 10 ps detailed routing took 11 ps from a macro
-write-address path, so the full size is repaired to 20 ps. The lower
-utilization and density give room for the extra hold buffers. The slew and capacitance margins make repair leave
+write-address path. The full size is repaired to 60 ps for the outputs'
+hold at BC (section 5.1). The lower utilization and density give room for
+the extra hold buffers. The slew and capacitance margins make repair leave
 room for the detours of routing, which at 45 % had left 644 pins over the
 slew limit.
 
@@ -210,63 +213,72 @@ hold buffers that repair inserted and the insertion delays beside them.
 5.1 Full size
 -------------
 
-The figures below were measured by ``make pnr-full`` under the earlier
-constraints, which counted the port delays from the clock at the port. The
-run synthesizes the full cluster build, lays it out and checks the routed
-netlist for equivalence with the RTL.
+The figures below were measured by ``make pnr-full`` on the current RTL
+with the port delays of section 2, in two runs that differ only in the hold
+margin (20 ps, then 60 ps). Each run synthesizes the full cluster build,
+lays it out and checks the routed netlist for equivalence with the RTL. The
+last column gives the run under the earlier constraints, which counted the
+port delays from the clock at the port.
 
-======================================  ==============  ==============
-Figure                                  Target          Measured
-======================================  ==============  ==============
-Cells, synthesized netlist              none given      528,182
-Cells placed, fill and taps excluded    none given      694,320
-Register-file macros                    32              32
-Cell area, macros included              none given      100,152 µm²
-Signal nets routed                      all             708,370 of 708,370
-Router DRC violations                   0               0
-Max slew violations                     0               28 (known issues)
-Max capacitance, fanout violations      0, 0            0, 0
-Worst setup slack, WC                   0 ps or more    +77.7 ps
-Worst setup slack, BC                   0 ps or more    +549.9 ps
-Setup TNS, WC and BC                    0 ps            0 ps
-Worst hold slack, WC                    0 ps or more    +26.3 ps
-Worst hold slack, BC                    0 ps or more    −0.19 ps at one endpoint (known issues)
-Worst ``rst_ni`` recovery slack, WC     0 ps or more    +185.2 ps
-Worst ``rst_ni`` recovery slack, BC     0 ps or more    +900.1 ps
-Worst ``rst_ni`` removal slack, WC      0 ps or more    +268.7 ps
-Worst ``rst_ni`` removal slack, BC      0 ps or more    +121.9 ps
-Layout wall time                        within an hour  58 min 44 s
-Layout peak memory                      under 23 GiB    8.7 GiB
-Routed netlist against the RTL          equivalent      equivalent
-======================================  ==============  ==============
+======================================  ============  ============  ============  ============
+Figure                                  Target        Margin 20 ps  Margin 60 ps  Earlier
+======================================  ============  ============  ============  ============
+Cells, synthesized netlist              none given    526,976       526,976       528,182
+Cells placed, fill and taps excluded    none given    612,377       706,773       694,320
+Register-file macros                    32            32            32            32
+Cell area, macros included              none given    93,043 µm²    101,358 µm²   100,152 µm²
+Signal nets routed                      all           626,477       720,873       708,370
+Router DRC violations                   0             0             0             0
+Max slew violations                     0             0             5             28
+Max capacitance, fanout violations      0, 0          0, 0          0, 0          0, 0
+Hold buffers                            none given    4,626         99,137        84,046
+Clock insertion, WC                     none given    499–537 ps    499–537 ps    475–489 ps
+Clock insertion, BC                     none given    289–336 ps    289–336 ps    not taken
+Worst setup slack, WC                   0 ps or more  +322.7 ps     +311.7 ps     +77.7 ps
+Worst setup slack, BC                   0 ps or more  +574.7 ps     +581.8 ps     +549.9 ps
+Setup TNS, WC and BC                    0 ps          0 ps          0 ps          0 ps
+Worst hold slack, WC                    0 ps or more  +62.5 ps      +104.7 ps     +26.3 ps
+Worst hold slack, BC                    0 ps or more  −19.3 ps      +5.0 ps       −0.19 ps
+Hold TNS, BC                            0 ps          −3,023 ps     0 ps          −0.19 ps
+``rst_ni`` recovery, WC and BC          0 ps or more  +386.4 ps,    +426.2 ps,    +185.2 ps,
+                                                      +785.8 ps     +798.4 ps     +900.1 ps
+``rst_ni`` removal, WC and BC           0 ps or more  +356.6 ps,    +355.2 ps,    +268.7 ps,
+                                                      +427.0 ps     +426.3 ps     +121.9 ps
+Layout wall time                        within 1 h    22 min 51 s   20 min 24 s   58 min 44 s
+Layout peak memory                      under 23 GiB  8.2 GiB       8.6 GiB       8.7 GiB
+Routed netlist against the RTL          equivalent    equivalent    equivalent    equivalent
+======================================  ============  ============  ============  ============
 
-The flow ran on 6 threads of 8 cores shared with other jobs. Clock tree
-synthesis gave a latency of 475 ps to 489 ps. Hold repair then found
-21,974 endpoints short of hold and inserted 62,276 hold buffers, and after
-global routing another 21,770. Global routing ended with 3,971 edges over
-their adjusted capacity, each with tracks still free, and its tightest spot
-at 113 % of what detailed routing can fill, within the macro array.
-Detailed routing left no violation.
+The flow ran on 4 threads of 8 cores shared with other jobs. With the port
+budgets counted from the insertion delay, hold repair after the clock tree
+found 1,821 endpoints short of hold instead of 21,974, and the first run
+inserted 4,626 hold buffers instead of 84,046. The placed design is 82,000 cells
+smaller, no pin is over the slew limit, and setup at WC gained 245 ps.
+Global routing left its tightest spot at 116 % of what detailed routing can
+fill, with 0.5 % of the die above 100 %, and detailed routing left no
+violation.
 
-The routed netlist was proved equivalent to the RTL as a whole, in one
-check of 19 min 37 s with a peak of 8.5 GiB.
+With the 20 ps margin, hold at BC failed at 644 endpoints, every one a
+registered output: 543 bits of ``rsp_o``, 68 of ``bcast_o``, 16 of
+``drain_req_o``, 15 of ``db_irq_o`` and 2 of ``rsp_valid_o``. Their hold
+at BC is checked against the virtual clock's WC insertion of 489 ps less
+the 111 ps output minimum, while the tree at BC reaches the launching
+registers after 285 ps to 340 ps, so each output needs some 50 ps of hold
+buffers. Repair left them at 20 ps, and routing took up to 39 ps from
+them. The second run therefore repairs hold to 60 ps.
 
-With the 20 ps margin the worst hold slack at a macro pin is +14.0 ps at BC
-(a write-data pin) and +78.6 ps at WC, read from the final layout, where a
-margin of 10 ps had left a write-address pin 1.25 ps short. The one endpoint
-that misses hold at BC is a register-to-register path from the register
-block to the fairness monitor (``class_map_q[483]``) through one inverter.
-The clock reaches the capturing register 42 ps after the launching one, and
-detailed routing took the whole margin of this path, which repair had left
-without hold buffers. The 28 pins over the platform's slew limit of 320 ps
-reach at most 330.8 ps, at WC.
-
-A first run with the same settings but the pins placed by wire length put
-3,802 of the 4,723 pins on the right edge beside the macro array. Its hold
-repair inserted 47,423 buffers, nearly all of them in the right quarter of
-the core, and global routing still left an overflow of 16,594 tracks after
-its first repair. That run was stopped during global routing, 48 minutes
-in.
+The 60 ps margin holds for every endpoint, not only for the outputs. Hold
+repair after the clock tree then found 80,624 endpoints short of it and
+inserted 97,051 hold buffers, and 2,086 more after global routing. Hold is
+met at both corners, but the run ends with 99,137 hold buffers, more than
+under the earlier constraints, and 5 pins on one rebuffered net reach
+333.7 ps against the slew limit of 320 ps. The settings keep the 60 ps
+margin because it is the only run with no hold miss. A margin for the
+outputs alone, or a virtual clock latency at BC taken from the BC tree,
+should come close to the 4,626 buffers of the first run without its
+misses. Neither was tried.
+The routed netlists of both runs were proved equivalent to the RTL, in
+6 min 54 s and 5 min 21 s, each with a peak of 7.4 GiB.
 
 5.2 Fabric interface
 --------------------
@@ -449,21 +461,23 @@ run.
 7 Known issues
 ==============
 
-The misses below remain. The first two are those of the full-size cluster
-after two layout runs under the earlier constraints, and the last is that
-of the fabric interface after one run under the constraints of section 2.
-Each is listed with its best figure and its reason.
+The misses below remain under the constraints of section 2. The first is
+that of the full-size cluster after two runs, and the second that of the
+fabric interface after one. Each is listed with its best figure and its
+reason.
 
 =========================  ==================  ===============================
 Miss                       Best figure         Reason
 =========================  ==================  ===============================
-Hold at BC, one endpoint   −0.19 ps            42 ps of clock skew between the
-                                               register block and the fairness
-                                               monitor, and detailed routing
-                                               took the 20 ps margin
-Max slew, full size        28 pins, at most    hold and setup repair after
-                           330.8 ps of 320 ps  the last slew repair, and
-                                               routing detours
+Full size, slew and hold   hold met with 5     the outputs' hold at BC is
+buffers                    pins at 333.7 ps    checked against the WC
+                           of 320 ps and       insertion, and the 60 ps hold
+                           99,137 hold         margin that covers it holds
+                           buffers; or no      for every endpoint
+                           slew miss, 4,626
+                           buffers and hold
+                           at BC −19.3 ps at
+                           644 outputs
 Fabric interface routing   global routing      the 64-entry table reads need
                            overflow, up to     more tracks than the core
                            152 % of capacity   offers at 52 % utilization
