@@ -397,7 +397,7 @@ Control outputs after reset from X      known           known
 Dispatcher test ``dsp_smoke``, netlist  pass            pass
 ======================================  ==============  ==============
 
-On 8 shared cores with 4 threads the run took 35 min 25 s: 2 min 15 s of
+On 8 shared cores with 4 threads the run took 35 min 30 s: 2 min 15 s of
 synthesis, 31 s of gate-level runs, 24 min 25 s of layout with a peak of
 2.7 GiB, and 8 min 14 s of equivalence with a peak of 3.5 GiB. Clock tree
 synthesis put 1,206 buffers into a tree of nine levels, and hold repair
