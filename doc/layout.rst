@@ -406,10 +406,12 @@ then inserted 785 hold buffers and 21 more after global routing.
 5.5 Shared L2
 -------------
 
-``make pnr-l2`` was prepared but not run, because the L2's RTL still
-misses 450 MHz at the slow corner before layout and is being changed for
-timing. Its synthesis step and the floorplan of the flow were
-run on the RTL of this layout, with the results below.
+``make pnr-l2`` was prepared but not run. Its full run waits until
+synthesis of the L2 meets 450 MHz at the slow corner, and the L2's RTL was
+still being changed for timing while the other tops were laid out. The
+synthesis step and the floorplan of the flow were run on an earlier state
+of that RTL, before the latest ingress and bank timing changes, with the
+results below.
 
 ======================================  ==============  ==============
 Figure                                  Target          Measured
