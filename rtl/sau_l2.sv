@@ -110,6 +110,7 @@ module sau_l2
   sau_l2_hazard_t      [NumBanks-1:0]                       hazard;
   sau_l2_hazard_t      [NumBanks-1:0]                       hazard_next;
   sau_l2_bout_t        [NumBanks-1:0]                       bout;
+  sau_l2_bout_t        [NumBanks-1:0]                       bout_next;
   sau_l2_done_t        [NumBanks-1:0]                       done;
   sau_l2_inv_t         [NumBanks-1:0][   NumPorts-1:0]      inv;
   sau_l2_fill_req_t    [NumBanks-1:0]                       fill_req;
@@ -186,6 +187,7 @@ module sau_l2
       .hazard_o        (hazard[b]),
       .hazard_next_o   (hazard_next[b]),
       .bout_o          (bout[b]),
+      .bout_next_o     (bout_next[b]),
       .done_o          (done[b]),
       .inv_o           (inv[b]),
       .inv_grant_i     (inv_grant[b]),
@@ -215,6 +217,7 @@ module sau_l2
     .in_reset_i    (in_reset),
     .reset_epoch_i (reset_epoch),
     .bout_i        (bout),
+    .bout_next_i   (bout_next),
     .inv_i         (inv),
     .inv_grant_o   (inv_grant),
     .inv_ack_o     (inv_ack),

@@ -27,6 +27,7 @@ module sau_l2_bank
 
   // Responses and ends
   output sau_l2_bout_t bout_o,
+  output sau_l2_bout_t bout_next_o,
   output sau_l2_done_t done_o,
 
   // Invalidations
@@ -145,6 +146,15 @@ module sau_l2_bank
     .done_o        (done_o),
     .wb_o          (wb_o)
   );
+
+  // Response header of the next data-out cycle, from the data-read register
+  always_comb begin
+    bout_next_o             = '0;
+    bout_next_o.valid       = dreq.valid && dreq.respond;
+    bout_next_o.port        = dreq.port;
+    bout_next_o.reset_epoch = dreq.reset_epoch;
+    bout_next_o.is_line     = dreq.read_line;
+  end
 
   // ==========================================================================
   // Assertions

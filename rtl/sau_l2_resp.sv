@@ -22,8 +22,9 @@ module sau_l2_resp
   input logic [NumPorts-1:0]                  in_reset_i,
   input logic [NumPorts-1:0][ResetEpochW-1:0] reset_epoch_i,
 
-  // Bank responses
+  // Bank responses, and their headers one cycle ahead
   input sau_l2_bout_t [NumBanks-1:0] bout_i,
+  input sau_l2_bout_t [NumBanks-1:0] bout_next_i,
 
   // Invalidations
   input  sau_l2_inv_t     [NumBanks-1:0][NumPorts-1:0] inv_i,
@@ -131,7 +132,7 @@ module sau_l2_resp
     logic  [     EnterW-1:0]             dropped;
 
     // Compare against a local copy of the port's epoch, to keep the
-    // ingress register off the write select. The copy lags by one cycle after
+    // ingress register off the queue counts. The copy lags by one cycle after
     // a reset, and every response of that cycle is dropped. Such a response
     // is of an older epoch anyway, because a new request needs a handshake
     // after the reset and the new epoch has nothing in flight.
@@ -164,24 +165,49 @@ module sau_l2_resp
       end
     end
 
-    // Write offsets. The epoch compare arrives last, so each bank's offset is
-    // summed for every outcome of the lower banks' compares and the compares
-    // only pick one of the sums.
-    always_comb begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        offset[b] = '0;
-        for (int unsigned outcome = 0; outcome < (1 << b); outcome++) begin
-          logic [EnterW-1:0] sum;
+    // Write offsets. The banks' headers arrive a cycle ahead of their data,
+    // so which banks enter and where each one starts behind the write
+    // pointer are registered, and the data meet only the final select. The
+    // epoch compare for the next cycle reads the ingress's epoch and reset of
+    // this one, which the local copies above hold then.
+    logic  [   NumBanks-1:0]             enter_next;
+    logic  [   NumBanks-1:0][EnterW-1:0] offset_next;
+    logic  [   NumBanks-1:0]             enter_q;
+    logic  [   NumBanks-1:0][EnterW-1:0] offset_q;
 
-          sum = '0;
-          for (int unsigned lower = 0; lower < b; lower++) begin
-            if (outcome[lower]) begin
-              sum += size[lower];
-            end
-          end
-          if (((NumBanks'(outcome) ^ fresh) & NumBanks'((1 << b) - 1)) == '0) begin
-            offset[b] = offset[b] | sum;
-          end
+    always_comb begin
+      logic [EnterW-1:0] sum;
+
+      sum = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        enter_next[b]  = bout_next_i[b].valid && (bout_next_i[b].port == PortW'(p)) &&
+                         !in_reset_i[p] && (bout_next_i[b].reset_epoch == reset_epoch_i[p]);
+        offset_next[b] = sum;
+        if (enter_next[b]) begin
+          sum += bout_next_i[b].is_line ? EnterW'(LineBeats) : EnterW'(1);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        enter_q  <= '0;
+        offset_q <= '0;
+      end else begin
+        enter_q  <= enter_next;
+        offset_q <= offset_next;
+      end
+    end
+
+    // Offsets of this cycle's responses, for the checks
+    always_comb begin
+      logic [EnterW-1:0] sum;
+
+      sum = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        offset[b] = sum;
+        if (enter[b]) begin
+          sum += size[b];
         end
       end
     end
@@ -203,8 +229,8 @@ module sau_l2_resp
         slot_data[k]  = '0;
         for (int unsigned b = 0; b < NumBanks; b++) begin
           for (int unsigned j = 0; j < LineBeats; j++) begin
-            if (enter[b] && ((j == 0) || bout_i[b].is_line)
-                && (offset[b] + EnterW'(j) == EnterW'(distance))) begin
+            if (enter_q[b] && ((j == 0) || bout_i[b].is_line)
+                && (offset_q[b] + EnterW'(j) == EnterW'(distance))) begin
               slot_write[k] = 1'b1;
               slot_data[k] = slot_data[k] | beat_of(
                 bout_i[b].kind,
@@ -433,6 +459,14 @@ module sau_l2_resp
       assert property (g_port[p].after_reset_q && g_port[p].hit[b]
           |-> bout_i[b].reset_epoch != reset_epoch_i[p])
       else $error("port %0d response of the current epoch in the cycle after a reset", p);
+    end
+
+    assert property (g_port[p].enter_q == g_port[p].enter)
+    else $error("port %0d registered entries differ from the banks' responses", p);
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank_offset
+      assert property (g_port[p].enter[b] |-> g_port[p].offset_q[b] == g_port[p].offset[b])
+      else $error("port %0d registered write offset of bank %0d is wrong", p, b);
     end
 
     assert property ($countones(g_port[p].slot_write) == 32'(g_port[p].entered))
