@@ -37,6 +37,14 @@ if {[info exists ::env(LAYOUT_CLOCK_LATENCY)]} {
   set_clock_latency $insertion_late [get_clocks clk_i]
 }
 
+# Synthesis times the ports from the clock at the registers by its own
+# estimate of the tree, so outside the layout the budgets stay on the real
+# clock and its figures keep their meaning.
+set port_clock clk_i
+if {[info exists ::env(LAYOUT_CLOCK_LATENCY)]} {
+  set port_clock clk_virtual
+}
+
 # The clock is ideal before layout, so 100 ps of setup uncertainty stands in
 # for the skew and jitter of the clock tree. The virtual clock captures
 # the outputs and takes the same figure. It also keeps every path at
@@ -87,12 +95,12 @@ set data_outputs [get_ports {
 }]
 
 # Inputs
-set_input_delay  -clock clk_virtual -max $input_max  $data_inputs
-set_input_delay  -clock clk_virtual -min $input_min  $data_inputs
+set_input_delay  -clock $port_clock -max $input_max  $data_inputs
+set_input_delay  -clock $port_clock -min $input_min  $data_inputs
 
 # Outputs
-set_output_delay -clock clk_virtual -max $output_max $data_outputs
-set_output_delay -clock clk_virtual -min $output_min $data_outputs
+set_output_delay -clock $port_clock -max $output_max $data_outputs
+set_output_delay -clock $port_clock -min $output_min $data_outputs
 
 # ============================================================================
 # Exceptions
