@@ -99,6 +99,7 @@ Port                     Dir    Type                         Meaning
 ``hazard_o``             out    ``sau_l2_hazard_t``          the compare stage's request when it may write
 ``hazard_next_o``        out    ``sau_l2_hazard_t``          the same of the tag-read stage, from its register
 ``bout_o``               out    ``sau_l2_bout_t``            data-out stage response
+``bout_next_o``          out    ``sau_l2_bout_t``            valid, port, reset epoch and line size that ``bout_o`` carries next cycle
 ``done_o``               out    ``sau_l2_done_t``            data-out stage end of a request
 ``inv_o``                out    ``sau_l2_inv_t [P]``         invalidation offered to each core port
 ``inv_grant_i``          in     ``[P]``                      the offer to the port entered its slot this cycle
@@ -155,6 +156,7 @@ Port                     Dir    Type                         Meaning
 ``in_reset_i``           in     ``[P]``                      ports in reset
 ``reset_epoch_i``        in     ``[P][2]``                   current reset epochs
 ``bout_i``               in     ``sau_l2_bout_t [B]``        responses of the banks' data-out stages
+``bout_next_i``          in     ``sau_l2_bout_t [B]``        their headers one cycle ahead
 ``inv_i``                in     ``sau_l2_inv_t [B][P]``      invalidation offers
 ``inv_grant_o``          out    ``[B][P]``                   offer taken into the port's slot
 ``inv_ack_o``            out    ``sau_l2_inv_ack_t [B][P]``  invalidation gone
@@ -616,15 +618,15 @@ Request handed over, then discarded by a port reset   counts as handed over, so 
 A response on ``bout_i`` carries its first beat in data bits 127 to 0, and
 a line response carries chunk ``j`` in bits ``128j + 127`` to ``128j``.
 Write positions in the output queue are found from the registered write
-pointer and the beat counts of the lower banks, so the data of every bank
-pass a single select. The reset epoch compare of a response arrives last,
-because its epoch field fans out to every port. Each bank's offset is
-therefore summed for every outcome of the lower banks' compares, and the
-compares only pick one of these sums. The compare reads a registered copy
-of the port's epoch, which lags the ingress by one cycle after a port reset.
-Every response of that cycle is dropped. It can only be of an older epoch,
-because the new epoch has nothing in flight and a new request needs a
-handshake after the reset.
+pointer and each bank's offset behind it, so the data of every bank pass a
+single select. Which banks enter a port's queue and their offsets are
+registered a cycle ahead from ``bout_next_i``, the headers that the banks'
+data-read registers hold. The epoch compare of that header reads the
+ingress's epoch and port reset of the cycle before the response enters,
+which equal the registered copies that the queue counts use. A copy lags
+the ingress by one cycle after a port reset, and every response of that
+cycle is dropped. It can only be of an older epoch, because the new epoch
+has nothing in flight and a new request needs a handshake after the reset.
 
 The response unit makes the choices below where the specification leaves
 the outcome open.
