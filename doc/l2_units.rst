@@ -406,8 +406,9 @@ Counter events                                         ``events_o`` is high in t
 --------------
 
 The bank is checked by the bank testbench, which covers the data path, and
-by the top-level tests. The results of the last runs, all on the same
-sources, are listed below.
+by the top-level tests. The results of the last runs are listed below. The synthesis figures of
+the last table come from two sets of sources, because they moved between
+runs that differed only in logic off the bank's paths.
 
 =============================================  ==========================================================
 Run                                            Result
@@ -418,25 +419,29 @@ Bank testbench, full and formal size           1,212,824 checks passed, none fai
 Bank testbench, Verilator                      1,207,260 checks passed, none failed
 Top-level tests, simulator of record           54 runs passed, none failed
 Top-level tests, Verilator                     54 runs passed, none failed
-Synthesis of the L2 build, slow corner         every bank unit met before repair (table below)
 =============================================  ==========================================================
 
 The synthesis report gives the worst setup slack of each bank unit below, on
 the ideal clock of 2,222 ps with its 100 ps of setup uncertainty and before
-any repair. The layout estimate meets the clock with 2 ps to spare.
+any repair. The layout estimate meets the clock with 2 to 8 ps to spare in
+every run.
 
-=================  ===========  ============================================================
-Unit               Worst slack  Worst path
-=================  ===========  ============================================================
-``u_tag``          +67.7 ps     tracker valid, through the decision, into the sharer files
-``u_track``        +33.8 ps     tracker valid, through the decision, into ``trk_walk_q``
-``u_data``         +60.5 ps     chunk offset, through the ALU, into ``write_line_q``
-=================  ===========  ============================================================
+=================  =================  =================  ==========================================================
+Unit               Bank sources       Final sources      Worst path on the final sources
+=================  =================  =================  ==========================================================
+``u_tag``          +67.7 ps           −56.5 ps           tracker valid, through the decision, into the set state
+``u_track``        +33.8 ps           −128.0 ps          tracker valid, through the free tracker picks, into the loads of the tracker fields
+``u_data``         +60.5 ps           +178.5 ps          chunk offset, through the ALU, into ``write_line_q``
+=================  =================  =================  ==========================================================
 
-These figures moved by up to 130 ps between runs whose sources differed only
-in logic off these paths, because synthesis spends on area the slack that
-it expects to be spare. The deepest logic of the bank is the decision
-itself, from the tracker and set state to the take of a tracker.
+The first column is the bank's own commit, the second the final sources
+with the response unit's registered write offsets and the constraints that
+keep the port budgets on the real clock in synthesis. The bank's logic is
+the same in both. Synthesis spends on area the slack that it expects to be
+spare by its layout estimate, and leaves the nets of the free tracker picks,
+which load every field of two trackers, unbuffered before repair. The
+deepest logic of the bank is the decision itself, from the tracker and set
+state to the take of a tracker.
 
 The formal size of the bank is linted by slang only, because Verilator warns
 of index widths there that the shipped builds do not have.
