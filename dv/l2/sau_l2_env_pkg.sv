@@ -16,6 +16,7 @@ package sau_l2_env_pkg;
   `include "sau_l2_test_base.svh"
   `include "sau_l2_tests_basic.svh"
   `include "sau_l2_tests_hazards.svh"
+  `include "sau_l2_tests_race.svh"
   `include "sau_l2_tests_models.svh"
   `include "sau_l2_tests_epochs.svh"
   `include "sau_l2_tests_random.svh"
