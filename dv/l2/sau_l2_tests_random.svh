@@ -292,6 +292,6 @@ function automatic l2_test create_test(string name, l2_env env);
     "l2_miss_arvalid":            begin miss_arvalid = new(env); return miss_arvalid; end
     "l2_drain_abandoned_stream":  begin drain_abandoned_stream = new(env); return drain_abandoned_stream; end
     "l2_reset_epochs":            begin reset_epochs = new(env); return reset_epochs; end
-    default:                      return null;
+    default:                      return create_cover_test(name, env);
   endcase
 endfunction
