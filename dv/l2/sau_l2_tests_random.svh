@@ -253,6 +253,7 @@ function automatic l2_test create_test(string name, l2_env env);
   l2_test_miss_arvalid            miss_arvalid;
   l2_test_drain_abandoned_stream  drain_abandoned_stream;
   l2_test_reset_epochs            reset_epochs;
+  l2_test_rr_reset_race           rr_reset_race;
   case (name)
     "l2_smoke":                   begin smoke = new(env); return smoke; end
     "l2_atomics":                 begin atomics = new(env); return atomics; end
@@ -292,6 +293,7 @@ function automatic l2_test create_test(string name, l2_env env);
     "l2_miss_arvalid":            begin miss_arvalid = new(env); return miss_arvalid; end
     "l2_drain_abandoned_stream":  begin drain_abandoned_stream = new(env); return drain_abandoned_stream; end
     "l2_reset_epochs":            begin reset_epochs = new(env); return reset_epochs; end
+    "l2_rr_reset_race":           begin rr_reset_race = new(env); return rr_reset_race; end
     default:                      return create_cover_test(name, env);
   endcase
 endfunction
