@@ -400,7 +400,7 @@ bank's unit testbench or a protocol model.
      - minor
      - The miss targets hold for the uncontended miss, and the specification
        gives the arbitration for the rest.
-     - ``l2_miss_timing``
+     - ``l2_miss_timing``, ``l2_miss_arvalid``
    * - JL-8
      - An atomic on a line cached only by its requester must first
        invalidate that copy, so it cannot meet the fixed hit latency.
@@ -451,6 +451,7 @@ bank's unit testbench or a protocol model.
        re-admitted and its port stops.
      - serious
      - An entry that parks on a tracker whose work is already done, or on the
-       free trackers in a cycle in which a tracker ends, is ready at once.
+       free trackers in a cycle in which a tracker ends, is ready in the
+       cycle after it parks and is re-admitted from ``d + 2``.
      - ``l2_model_late_parker``, ``l2_model_park_at_end``; bank unit test;
        pipeline model
