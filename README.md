@@ -51,7 +51,7 @@ cycle that the specification (doc/interface.rst) fixes.
 | Fabric build (`sau_fabric`): 32 sources, 64 outstanding requests, serving messages | built, tested at the top |
 | Layout size (`SauLayoutCfg`): every unit at 2 requesters and 8 locks | built, tested at the top, laid out |
 | Full-size layout of the cluster build, 32 register-file macros | laid out, routed netlist checked against the RTL |
-| Layout of the fabric build's fabric interface alone at full size | placed and its clock tree built; routing not finished, setup missed (known issues) |
+| Layout of the fabric build's fabric interface alone at full size | placed, clock tree built, setup and hold met; global routing overflows, not routed (known issues) |
 
 The specification is doc/interface.rst, the unit structure
 doc/microarchitecture.rst, the test plan doc/verification.rst, the layout
@@ -67,12 +67,14 @@ This is release 1.0 of the block.
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make test` | unit, model and top-level tests (cluster, fabric, layout size, job dispatcher, shared L2) in the simulator of record and in Verilator |
 | `make coverage` | line, branch and functional coverage of the Verilator runs of `make test` |
-| `make formal` | SymbiYosys proofs of the lock invariants and of the job dispatcher's properties |
+| `make formal` | SymbiYosys proofs of the lock invariants, of the job dispatcher's properties and of the shared L2's bank and drain checks |
 | `make mutants` | the planted test bugs of the three tables in dv/mutants/ against their tests |
 | `make synth` | full-size synthesis and slow-corner timing of both builds, the job dispatcher and the shared L2 (outside CI) |
 | `make pnr` | layout at the layout size, equivalence and gate-level runs (outside CI) |
-| `make pnr-full` | layout of the full cluster build and its equivalence check (outside CI, about one hour and twenty minutes) |
+| `make pnr-full` | layout of the full cluster build and its equivalence check (outside CI, about 40 minutes) |
 | `make pnr-fabric` | layout of the fabric build's fabric interface alone at full size, and its equivalence check (outside CI) |
+| `make pnr-dispatch` | layout of the job dispatcher at full size, equivalence and gate-level runs (outside CI, about 35 minutes) |
+| `make pnr-l2` | layout of the shared L2 at full size with its 28 macros and its equivalence check (outside CI, prepared, not yet run) |
 | `make model` | Murphi protocol models of the lock protocol and of the shared L2 (outside CI, needs the `rumur` package) |
 | `make ci` | lint, elab, test, coverage, formal and mutants, as CI runs them, in three chains at once |
 
@@ -91,34 +93,38 @@ each step are listed in tools/README.rst.
 | Starvation flag after the limit is exceeded | next cycle | next cycle | `make test` (`fairness_basic`, fairness unit test) |
 | Lock invariants at 4 requesters, 4 locks, 4-bit tickets | proved | proved unbounded (k-induction, k = 3) | `make formal` |
 | Planted test bugs caught | 30, at most 2 waived | 29 caught, 1 proved equivalent (M20) | `make mutants` |
-| Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, and the RAM wrappers and L2 bank through their unit testbenches | 90 % | 99.8 % (3,410 of 3,418) | `make coverage` |
-| Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,435 of 1,440) | `make coverage` |
-| Functional cover points of the test plan, the synchronization unit and the job dispatcher | all hit or excluded with a reason | 379 of 379 bins hit, 2 excluded | `make coverage` |
+| Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, the shared L2, and the unit testbenches (the L2 bank's and the RAM wrappers' among them) | 90 % | 99.8 % (4,258 of 4,265) | `make coverage` |
+| Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,909 of 1,914) | `make coverage` |
+| Functional cover points of the test plan, all three blocks | all hit or excluded with a reason | 494 of 494 bins hit, 2 excluded | `make coverage` |
 | Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +134.6 ps (+34.6 ps against the period less 100 ps of uncertainty; memory lane loop +81.4 ps, drain +40.8 ps) | `make synth` |
 | Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +103.9 ps (+3.9 ps against the period less 100 ps) | `make synth` |
 | Cells, full cluster build | none given | 539,286 (86,392 µm²) | `make synth` |
 | Cells, full fabric build | none given | 961,305 (144,205 µm²) | `make synth` |
-| Cells at the layout size | none given | 34,969, with 2 register-file macros | `make pnr` |
-| Signal nets routed, router DRC violations | all, none | 40,204 of 40,204, none | `make pnr` |
-| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +323.8 ps and +650.2 ps | `make pnr` |
-| Worst hold slack after routing, WC and BC | no negative slack | +60.4 ps and +16.8 ps | `make pnr` |
+| Cells at the layout size | none given | 35,031, with 2 register-file macros | `make pnr` |
+| Signal nets routed, router DRC violations | all, none | 39,030 of 39,030, none | `make pnr` |
+| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +323.7 ps and +631.0 ps | `make pnr` |
+| Worst hold slack after routing, WC and BC | no negative slack | +69.8 ps and +17.7 ps, 205 hold buffers | `make pnr` |
 | Max slew, capacitance and fanout violations at sign-off, layout size | none | 0, 0 and 0 | `make pnr` |
 | Routed netlist against the RTL | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins | `make pnr` |
 | Synthesized netlist from X after reset | every control output known | known; `smoke_atomic` passes on the netlist | `make pnr` |
-| Cells, full cluster build, laid out | none given | 528,182 synthesized, with 32 register-file macros; 694,320 placed with buffers (100,152 µm²) | `make pnr-full` |
-| Signal nets routed, router DRC violations, full size | all, none | 708,370 of 708,370, none | `make pnr-full` |
-| Worst setup slack after routing, full size, WC and BC | no negative slack at 2.222 ns | +77.7 ps and +549.9 ps | `make pnr-full` |
-| Worst hold slack after routing, full size, WC and BC | no negative slack | +26.3 ps and −0.19 ps at one endpoint (known issues); register-file macro pins +78.6 ps and +14.0 ps | `make pnr-full` |
-| Max slew, capacitance and fanout violations at sign-off, full size | none | 28, 0 and 0; worst slew 330.8 ps against the 320 ps limit (known issues) | `make pnr-full` |
-| Block reset recovery and removal, full size, WC and BC | no negative slack | recovery +185.2 ps and +900.1 ps, removal +268.7 ps and +121.9 ps | `make pnr-full` |
-| Routed netlist against the RTL, full size | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins, in one check of 19 min 37 s and 8.5 GiB | `make pnr-full` |
-| Layout run time and peak memory, full size | within an hour and the machine's memory | 58 min 44 s and 8.7 GiB, 6 threads on shared cores | `make pnr-full` |
-| Fabric interface alone at full size | every net routed, no negative slack, equivalent to its RTL | 309,350 cells; setup repair after the clock tree ended at −219.6 ps over 2,300 endpoints; routing not finished, no equivalence check (known issues) | `make pnr-fabric` |
-| CI run on 8 cores, all three blocks | about half an hour | 1,698 s (28.3 min) on a clean clone, every step passing: lint 107 s, elab 13 s, test 1,556 s, coverage 8 s, formal 425 s, mutants 1,684 s, in three chains at once | `bash .ci/run` |
+| Cells, full cluster build, laid out | none given | 526,976 synthesized, with 32 register-file macros; 706,773 placed with buffers (101,358 µm²) | `make pnr-full` |
+| Signal nets routed, router DRC violations, full size | all, none | 720,873 of 720,873, none | `make pnr-full` |
+| Worst setup slack after routing, full size, WC and BC | no negative slack at 2.222 ns | +311.7 ps and +581.8 ps | `make pnr-full` |
+| Worst hold slack after routing, full size, WC and BC | no negative slack | +104.7 ps and +5.0 ps with a hold margin of 60 ps and 99,137 hold buffers; with 20 ps, +62.5 ps and −19.3 ps at 644 outputs and 4,626 hold buffers (known issues) | `make pnr-full` |
+| Max slew, capacitance and fanout violations at sign-off, full size | none | 5, 0 and 0 with the 60 ps margin, worst slew 333.7 ps against the 320 ps limit (known issues); 0, 0 and 0 with 20 ps | `make pnr-full` |
+| Block reset recovery and removal, full size, WC and BC | no negative slack | recovery +426.2 ps and +798.4 ps, removal +355.2 ps and +426.3 ps | `make pnr-full` |
+| Routed netlist against the RTL, full size | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins, in 5 min 21 s and 7.4 GiB | `make pnr-full` |
+| Layout run time and peak memory, full size | within an hour and the machine's memory | 20 min 24 s and 8.6 GiB, 4 threads on shared cores | `make pnr-full` |
+| Fabric interface alone at full size | every net routed, no negative slack, equivalent to its RTL | 308,564 cells; setup +115.6 ps and no hold violation after the clock tree; global routing overflowed (up to 152 % of capacity), not routed, no equivalence check (known issues) | `make pnr-fabric` |
+| CI run on 8 cores, all three blocks | about half an hour | 1,203 s (20.1 min) on a clean clone, every step passing: lint 79 s, elab 6 s, test 1,106 s, coverage 12 s, formal 299 s, mutants 1,172 s, in three chains at once | `bash .ci/run` |
 
 Synthesis is run with 100 ps of setup uncertainty on the ideal clock, which
 stands in for the clock tree and keeps a margin. Slack against the bare
-period is the reported slack plus 100 ps. The cell count of `make synth` by
+period is the reported slack plus 100 ps. The layouts count the port
+budgets from a virtual copy of the clock that arrives with the clock tree's
+insertion delay, as the neighbours' registers see it, and synthesis counts
+them from the clock at the registers by its own estimate of the tree
+(doc/layout.rst, section 2). The cell count of `make synth` by
 unit in the cluster build: doorbells 151,491, fairness monitor 133,594,
 ingress 106,736, lock banks 59,860, memory lanes 28,200, drain 25,677,
 response 22,255, waiter 6,581, registers 3,709, time base 698, top-level
@@ -176,8 +182,8 @@ The first five figures below were measured by the top-level tests of
 `make test`, each from the test's own keys and times and checked against
 the specification, and the reference model checks every output in every
 cycle besides. The dispatcher is laid out at full size by `make pnr-dispatch`,
-with 4 cores given to the flow (1,120 s and 2.8 GB at its peak for the
-flow, 1,661 s for the whole target). At 174,410 cells it is far above the
+with 4 threads given to the flow (24 min 25 s and 2.7 GiB at its peak for
+the layout, 35 min 30 s for the whole target). At 174,410 cells it is far above the
 plan's estimate of 60,000 to 100,000. By unit: the four launch units with
 their queues and job words 125,535, response unit 20,251, ingress 17,254,
 monitor 7,096, registers 3,581, top-level glue 693.
@@ -196,10 +202,10 @@ monitor 7,096, registers 3,581, top-level glue 693.
 | Planted test bugs caught, the dispatcher's own table | 30, at most 2 waived | 28 caught, 2 proved equivalent (D08, D29) | `make mutants` |
 | Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | +135.0 ps (+35.0 ps against the period less 100 ps) | `make synth` |
 | Cells, full size | none given | 174,410 (23,570 µm²), 28,682 of them registers | `make synth` |
-| Signal nets routed, router DRC violations, full size | all, none | 184,596 of 184,596, none | `make pnr-dispatch` |
-| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +184.5 ps and +546.6 ps | `make pnr-dispatch` |
-| Worst hold slack after routing, WC and BC | no negative slack | +68.7 ps and +29.8 ps | `make pnr-dispatch` |
-| Block reset recovery and removal after the clock tree, WC | no negative slack | +251.7 ps and +134.5 ps (BC +574.3 ps and +90.0 ps) | `make pnr-dispatch` |
+| Signal nets routed, router DRC violations, full size | all, none | 180,353 of 180,353, none (166,338 cells synthesized, 179,604 placed) | `make pnr-dispatch` |
+| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +276.1 ps and +573.7 ps | `make pnr-dispatch` |
+| Worst hold slack after routing, WC and BC | no negative slack | +66.2 ps and +3.9 ps, 806 hold buffers; 0 slew, capacitance and fanout violations | `make pnr-dispatch` |
+| Block reset recovery and removal after the clock tree, WC | no negative slack | +570.9 ps and +227.0 ps (BC +732.3 ps and +358.1 ps) | `make pnr-dispatch` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-dispatch` |
 | Synthesized netlist from X after reset | every control output known | known; `dsp_smoke` passes on the netlist | `make pnr-dispatch` |
 
@@ -213,6 +219,9 @@ the same atomic ALU as the synchronization unit's memory lanes, answers the
 synchronization unit's drain handshake, and fetches and writes back lines
 over one AXI4 master port. Its specification is doc/l2_interface.rst and
 its unit structure doc/l2_units.rst.
+
+The L2 has no release yet. It misses 450 MHz on its final sources and has
+not been laid out, as the known issues list.
 
 ```
   20 request ports                drain req/ack (20)           APB
@@ -243,16 +252,19 @@ its unit structure doc/l2_units.rst.
 | Feature | State |
 | --- | --- |
 | Top `sau_l2` with its final ports, one configuration struct (`sau_l2_cfg_t`) with full, formal and layout constants | built, tested at the top |
-| 20 port queues, decode and checks, per-bank round robin, response reservation, port resets with reset epochs | built, tested at the top |
+| 20 port queues, decode and checks, per-bank round robin, response reservation, port resets with reset epochs that are never reused while a request of theirs is in flight | built, tested at the top |
 | Bank pipeline of seven stages: tag and sharer lookup, decision with forwarding, pseudo-LRU victims, data macros with line forwarding and the one-port read hold | built, tested at the top and in the bank's testbench |
 | Directory of sharers, invalidations with the write's `keep` rule, multi-copy atomic writes and atomics | built, tested at the top against L1 models |
 | 8 trackers per bank (fill, invalidate, evict, clean), way reservation, park buffer with chains and re-admission | built, tested at the top and in the bank's testbench |
 | Ten atomics in 32 and 64 bits through the atomic ALU shared with the synchronization unit's memory lanes | built, tested at the top |
-| Output queues with invalidation slots and bank merge, drain handshake with two epochs | built, tested at the top |
+| Output queues with invalidation slots and bank merge, drain handshake with two epochs and a bounded wait after an abandoned drain | built, tested at the top |
 | AXI4 master: fills with one ID per tracker, write-back buffers, bus errors | built, tested at the top |
 | Clean-all and flush-all walker, APB registers, counters, error log, interrupt, C register header (`include/sau_l2_regs.h`) | built, tested at the top |
 | Murphi models of the messages and of the bank pipeline | run by `make model` |
-| Coverage closure, formal proofs and layout | not yet built (next step of the block) |
+| Functional cover points of the test plan, line and branch coverage | built, run by `make coverage` |
+| SymbiYosys checks of one bank and of the drain unit at the formal size, each also concurrent SVA in the top-level runs | built, run by `make formal` (bank checks bounded) |
+| 450 MHz at the slow corner | missed on the final sources (known issues) |
+| Layout (`make pnr-l2`) | target, constraints and macro placement prepared, not run (known issues) |
 
 The L2's figures below were measured by its top-level tests of `make test`
 unless the row names another target. The reference model checks every
@@ -266,37 +278,41 @@ response, every L1 read hit and the memory port in every run.
 | Requests per cycle, 20 saturated ports, resident lines, 3 reads to 1 write or atomic | at least 2.5 | 3.64 | `make test` (`l2_throughput`) |
 | Drain acknowledgment with nothing outstanding | within 2 cycles of the rise | 1 cycle, every port | `make test` (`l2_drain_idle`) |
 | Uncontended miss, last R beat to first response beat | a fixed figure | 9 cycles, every bank and kind | `make test` (`l2_miss_timing`) |
-| Uncontended miss, decision to `ARVALID` | within 3 cycles | not measured at the top (known issues); the bank testbench sees the read request leave the bank in the cycle after the decision | `make test` (`l2_bank` unit) |
+| Uncontended miss, request handshake to `ARVALID` | the decision's fixed depth (4 cycles) plus at most 3 | 6 cycles in every bank, for every opcode | `make test` (`l2_miss_arvalid`) |
+| Drain after an abandoned drain, port storing every cycle | acknowledged within the bound of the specification, section 8 | acknowledged within the bound in every case (abandoned once, twice, after its flip), for example 53, 44, 45 and 40 cycles after the rise against bounds of 53, 44, 46 and 41 | `make test` (`l2_drain_abandoned_stream`, 4 seeds) |
+| Five to twelve port resets in a row around a request held on a slow read, gaps of 1 to 5 cycles | the old response dropped, the reused tag answered | dropped and answered, at the hit latency of 7 cycles | `make test` (`l2_reset_epochs`, 7 runs) |
 | Port reset | a request taken in the first cycle after it ends | taken | `make test` (`l2_port_reset`) |
-| Top-level runs, among them every design-review case and the six protocol-model counterexamples | all pass | 41 of 41 in the simulator of record and 41 of 41 in Verilator | `make test` (`test-l2`, `test-l2-vl`) |
-| Bank testbench, full and formal size | all pass | passes, 1,216,632 checks | `make test` (`l2_bank` unit) |
-| Message model and pipeline model, five runs | no error | no error in any run, 598,149 to 2,545,649 states, 35 to 88 s each | `make model` |
-| Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | −298.4 ps (−198.4 ps against the bare period; known issues): trackers −298.4 ps, tag pipeline −237.5 ps, ingress −210.6 ps, responses −29.5 ps; the synthesizer's layout estimate meets the clock with 8 ps to spare | `make synth` |
-| Cells, full size | none given | 565,016 (135,293 µm²), 96,149 of them registers: responses 242,730, trackers 116,085, ingress 71,513, tag pipelines 66,608, data paths 39,347, memory port 20,669, registers 2,721, drain 2,018, walker 692, top-level glue 2,633 | `make synth` |
-| Planted test bugs caught, the L2's own table (dv/mutants/l2_mutants.tsv) | 30, at most 2 waived | of the 30 rows, 26 killed and L22 proved equivalent; L03, L04 and L20 survive, so the ingress and response rows stay out of `make mutants` (known issues); L31 was drawn in place of L02 when L02's line went, and is killed | `make mutants` |
+| Top-level runs, among them every design-review case and the six protocol-model counterexamples | all pass | 60 of 60 in the simulator of record and 60 of 60 in Verilator | `make test` (`test-l2`, `test-l2-vl`) |
+| Bank testbench, full and formal size | all pass | passes, 1,212,824 checks | `make test` (`l2_bank` unit) |
+| Message model and pipeline model, five runs, the pipeline model following the bank's current stages | no error | no error in any run, 660,592 to 2,545,649 states, 58 to 142 s each | `make model` |
+| One bank at the formal size: a line held by one tracker at most and never performed while its invalidations are outstanding, every admitted request answered exactly once, one port's requests to one line performed in order, a parked request re-admitted within 28 counted cycles while the trackers drain | proved, a bounded proof stating its depth and reaching a fill and an eviction | bounded proofs at 22, 26, 24 and 42 cycles; covers reach a fill at cycle 13 and an eviction at cycle 21 (known issues) | `make formal` |
+| Drain acknowledged only with its epoch empty, drain unit at the formal size | proved | proved unbounded | `make formal` |
+| Line and branch coverage of rtl/sau_l2*.sv, the L2's top-level runs with the bank testbench | 90 % each | 99.6 % of lines (1,686 of 1,692) and 99.5 % of branches (771 of 775), the same from the top-level runs alone (known issues) | `make coverage` |
+| The L2's cover points of the test plan | all hit or excluded with a reason | 115 of 115 bins hit, none excluded | `make coverage` |
+| Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | −128.0 ps on the final sources (known issues): trackers −128.0 ps, tag pipeline −56.5 ps, ingress +61.9 ps, responses +49.5 ps, data paths +178.5 ps; the synthesizer's layout estimate meets the clock with 8 ps to spare. Before the timing work −298.4 ps | `make synth` |
+| Cells, full size | none given | 602,316 (139,161 µm²), 97,157 of them registers: responses 266,825, trackers 117,202, ingress 82,247, tag pipelines 66,729, data paths 40,457, memory port 20,891, registers 2,736, drain 1,900, walker 707, top-level glue 2,622 | `make synth` |
+| Planted test bugs caught, the L2's own table (dv/mutants/l2_mutants.tsv) | 30, at most 2 waived | 27 killed, 3 proved equivalent (L03 and L20 by identical full-size netlists, L22 by proof), none waived; every row runs in `make mutants`. L02, L04, L14 and L23 left the table when their lines went, and L31 to L34 were drawn in their place | `make mutants` |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| The shared L2 misses 450 MHz at the slow corner: −298.4 ps on the netlist before repair (−198.4 ps against the bare period), on the decision's paths into the trackers' entry readiness and the valid and dirty bits, and on the hazard compare into the ingress's next queue head | two attempts were made: the first took the park buffer off the admission path and the decision's fan-outs off the tracker loads (−538.9 ps remained), the second loaded the trackers' fields ahead of the outcome and counted admissions a cycle later; closing it needs a registered hazard compare between the tag pipeline and the ingress and an earlier entry-readiness decision |
-| The L2's response unit is 242,730 cells, mostly the 16-way write select of each of its 160 beat slots | up to four bank responses and an invalidation enter a port's queue in one cycle |
-| Three of the L2's planted test bugs survive: L03 (`sets_per_bank > 1` turned to `>= 1`, different only at one set per bank), L04 (the ingress head reloaded while empty, which reaches no output because an empty head has no bank flags) and L20 (a port-count check of the response unit at elaboration), so the ingress and response rows are not run in CI | the equivalence script, which compares signal by signal, timed out on the full-size ingress and response units; L04 is the candidate for a waiver, and the architect decides; L20 and L22 were drawn because the draw script skips only configuration checks named `g_bad` |
-| The shared L2 has no coverage closure, formal proofs or layout yet, and its functional cover points are not written | they follow the block's build; `make coverage` measures the synchronization unit and the job dispatcher only |
-| No test measures the L2's `ARVALID` cycle after a miss decision (target: within 3 cycles) | the decision cycle is not seen at the top; the bank testbench checks the bank's read request at decision + 1, and the memory port registers it for one cycle by design |
-| After an abandoned drain, the L2's next drain of that port also waits for the stores handed over after its rise, so a port that never pauses its stores is never acknowledged | the two drain epochs are reused; the specification states it (section 8) |
-| An L2 port reset four times while one of its requests is still in flight, without `req_ready_o` rising in between, re-enters that request's 2-bit reset epoch, and its response is delivered | the guard holds `req_ready_o` low after a reset only until the epoch its next reset would enter is free |
+| The shared L2 misses 450 MHz at the slow corner on its final sources: −128.0 ps on the netlist before repair (−28.0 ps against the bare period), 11 endpoints in the trackers and 83 in the tag pipelines, on the paths from the trackers' valid bits through the free tracker picks into the loads of the tracker fields, and through the decision into the set state | two attempts were made. The first registered the data hazard hold in the ingress, the park readiness, the invalidation acknowledgments and the set-state writes in the bank, and the response unit's epoch compare; on the bank's own commit the whole L2 met the clock with +23.8 ps to spare and no failing endpoint. The second registered the response unit's write offsets a cycle ahead and tried a copy of the trackers' valid bits for the decision (reverted, no gain). The bank's logic did not change between the runs, yet its worst slack moved from +33.8 ps to −137.2 ps, because synthesis spends on area the slack that its layout estimate calls spare (the estimate meets the clock with 8 ps) and leaves the pick nets, which load every field of two trackers, unbuffered before repair |
+| The L2's response unit is 266,825 cells, mostly the 16-way write select of each of its 160 beat slots | up to four bank responses and an invalidation enter a port's queue in one cycle; area is no target, and the layout has not pointed at the merge |
+| The shared L2 is not laid out: `make pnr-l2` (full size, 28 macros) is prepared, and its synthesis step and floorplan ran on an earlier state of the RTL (585,885 cells, 28 macros placed, 2.9 GiB), but no full run was made, so the L2 has no release | the full run was to wait until synthesis meets 450 MHz, and the full-size SAU runs took the machine's time |
 | In a cycle in which both the winner and the runner-up of an L2 bank's round robin enter port reset, that bank admits no new request | port resets are applied after the round-robin search, to meet timing |
 | The L2 scoreboard checks each byte against time windows and per-port order, so some orders of overlapping concurrent writes that no later read or atomic contradicts are not checked; the L2 counters are checked at rest and not after port resets | the performing order inside a bank is not observed at the ports |
 | The bank testbench does not predict victim choice or `new_accept_o` exactly | it checks the park-credit limit and that a line is not refilled before its set has seen more lines than ways |
-| No L2 Murphi run has two cores, the accelerator and three addresses at once, and neither model covers error responses, bus errors, port resets, the drain or the walker; the pipeline model treats `WRITE` as an atomic and has one set | larger runs did not finish in five minutes; the L2 specification section 13 lists what each run leaves out |
+| No L2 Murphi run has two cores, the accelerator and three addresses at once, and neither model covers error responses, bus errors, port resets, the drain or the walker; the pipeline model treats `WRITE` as an atomic and has one set | larger runs did not finish in five minutes; the L2 specification section 13 lists what each run leaves out; the pipeline model forwards every decision's values at once instead of through the decision register, which gives each decision the same view |
+| The L2 bank checks of `make formal` are bounded (22, 26, 24 and 42 cycles), their registers without a reset start at zero, and the re-admission bound counts only cycles without a new request or walker step | property-directed reachability on the line and answer checks was stopped undecided after 8 and 11 minutes, and k-induction of the tracker check failed its step at 6 without invariants on the tag and tracker internals; the bounds were set to stay under the run time-out. The drain check is proved unbounded |
+| Coverage of the L2 misses the returns of the data path's response-kind function and two branches that only one set per bank can take | Verilator counts no point on those returns, and the full configuration has 64 sets per bank; the bank testbench reaches the formal size |
+| The elaboration check prints six warnings on lines of the L2 ingress, where unknown queue data or inputs can reach the decoded head flags | they are warnings and the check passes; the head's flags and line have a reset, and the queue data are judged only while valid |
 | Every dispatcher proof takes one launch unit with its queue at the formal size (4 jobs, 2 sources), with the ingress, response unit, monitor and registers replaced by free inputs, and checks accelerator 0 of it | the whole top was not taken into a proof; the properties run as concurrent SVA in every top-level test at full size |
-| Worst hold slack of the full-size layout at BC is −0.19 ps at one endpoint, a register path from the register block to the fairness monitor (`class_map_q`) | the clock reaches the capturing register 42 ps late and detailed routing took the whole 20 ps hold margin; two attempts were made (the first, with the same settings but pins allowed at the macro edge, was stopped in global routing with an overflow of 16,594 tracks), and the register-file macro pins now keep +14.0 ps at BC |
-| The full-size layout has 28 pins over the platform's slew limit, the worst 330.8 ps against 320 ps | two attempts were made; slew and capacitance repair run with 20 % margins |
-| Port minimum delays are counted from the clock at the port, while the clock reaches the registers about 480 ps later, so inputs miss hold by up to 325 ps before repair and the full-size cluster gets about 84,000 hold buffers | the constraints were left unchanged; easing them is for the architect |
-| The fabric interface laid out alone at full size misses setup by 219.6 ps after clock tree synthesis over 2,300 endpoints, its routing was not finished and its routed netlist was not checked for equivalence; the rest of the fabric build (the core at 32 ports) is not laid out | `port_req_o` is a combinational read of a 64-entry table, and the 30 % output budget is counted from the clock at the port, so the clock latency of about 417 ps is lost too; one attempt was made |
+| The full-size cluster layout misses one figure in each of its two runs: with a hold margin of 20 ps, hold at BC fails by 19.3 ps at 644 registered outputs (4,626 hold buffers); with 60 ps, hold is met at both corners but 5 pins of one rebuffered net reach 333.7 ps against the 320 ps slew limit, and hold repair inserts 99,137 buffers | one virtual clock latency serves both corners, so the outputs' hold at BC is checked against the WC insertion of 489 ps while the BC tree reaches the launching registers after 285 ps to 340 ps; a margin for the outputs alone, or a BC latency from the BC tree, was not tried. Two attempts were made; the settings keep the 60 ps margin |
+| In synthesis the port delays stay on the real clock, not on the virtual clock that the layout uses | synthesis counts port delays from the clock at the registers by its own estimate of the clock tree, and a given latency switches that estimate off; with the virtual clock and no latency the job dispatcher's outputs lost the estimated insertion (−224.2 ps). On the real clock `make synth` gives the figures it gave before (doc/layout.rst, section 2). The synthesis step of this session's layout runs still read the virtual clock without latency |
+| The fabric interface laid out alone at full size is not routed and has no equivalence check; the rest of the fabric build (the core at 32 ports) is not laid out | setup and hold were met after the clock tree (+115.6 ps) without a change to the RTL, but setup repair took the utilization from 40 % to 52 % and global routing overflowed over 98 % of the die, up to 152 %, near the 64-entry table reads behind the 32 virtual ports; one attempt, a second at a lower utilization was not run |
 | Gate-level runs have no timing, and `make pnr` runs one cluster test on the netlist | the lock-invariant checker binds into the lock banks, which the flat netlist no longer has |
-| The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of the synchronization unit that `make coverage` reports as missed. The other misses, 7 lines and 4 branches, are in the L2 bank's data path (its response-kind function) and tag pipeline (two function returns), which only the bank's testbench reaches in the coverage runs |
+| The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of the synchronization unit that `make coverage` reports as missed. The other misses, 6 lines and 4 branches, are the L2's (see the L2 coverage line below) |
 | Coverage exclusions name line numbers, and one of them (the ingress's `event_of` returns) stands for a miscount of the coverage build | the lock bank's release and cancel arms, which every such event reaches, are covered |
 | `pready_o` is high outside the access phase while no command write is pending | APB4 and the specification allow it, so no assertion restricts `pready_o` to the access phase |
 | The now-serving message check of the fabric top misses a duplicate message after a grant whose take response was already upgraded | that grant sends no message, so the check has no message to pair it with |
