@@ -417,8 +417,8 @@ Lint of the L2 build                           no warning from either tool
 Elaboration check of the L2 build              passed
 Bank testbench, full and formal size           1,212,824 checks passed, none failed
 Bank testbench, Verilator                      1,207,260 checks passed, none failed
-Top-level tests, simulator of record           54 runs passed, none failed
-Top-level tests, Verilator                     54 runs passed, none failed
+Top-level tests, simulator of record           60 runs passed, none failed
+Top-level tests, Verilator                     60 runs passed, none failed
 =============================================  ==========================================================
 
 The synthesis report gives the worst setup slack of each bank unit below, on

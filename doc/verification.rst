@@ -823,22 +823,19 @@ reaches are listed below.
 7.6 Results
 -----------
 
-The figures below were measured by ``make coverage`` over the 11 unit
-benches, the 64 cluster runs, the 20 fabric runs, the 42 dispatcher runs and
-the 54 L2 runs, 191 data files in all. The last two columns count
+The figures below were measured by ``make coverage`` in a CI run on a clean
+clone, over the 11 unit benches, the 64 cluster runs, the 20 fabric runs,
+the 42 dispatcher runs and the 60 L2 runs. The last two columns count
 ``rtl/sau_l2*.sv`` alone, first with every run and then with the L2 runs
 alone.
 
 ==========  ==========================  ========================  ========================
 Figure      ``rtl/``                    L2                        L2 runs alone
 ==========  ==========================  ========================  ========================
-Lines       99.8 % (4,240 of 4,247)     99.6 % (1,668 of 1,674)   99.6 % (1,668 of 1,674)
+Lines       99.8 % (4,258 of 4,265)     99.6 % (1,686 of 1,692)   99.6 % (1,686 of 1,692)
 Branches    99.7 % (1,909 of 1,914)     99.5 % (771 of 775)       99.5 % (771 of 775)
 ==========  ==========================  ========================  ========================
 
-Of the 115 bins of the L2's covergroups, 113 are hit. The two left,
-``l2_queue_cg.four_banks`` and ``l2_walk_cg.clean_x_shared``, are reached
-only by ``l2_cover_four_banks`` and ``l2_cover_walk``. Those tests pass in
-both simulators, but the run list cannot name them until the test
-selection of the L2 testbench passes the names it does not know to
-``create_cover_test``. Until then ``make coverage`` fails on these two bins.
+All 115 bins of the L2's covergroups are hit, none excluded. The bins
+``l2_queue_cg.four_banks`` and ``l2_walk_cg.clean_x_shared`` are reached
+only by ``l2_cover_four_banks`` and ``l2_cover_walk``.
