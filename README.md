@@ -309,7 +309,7 @@ response, every L1 read hit and the memory port in every run.
 | The elaboration check prints six warnings on lines of the L2 ingress, where unknown queue data or inputs can reach the decoded head flags | they are warnings and the check passes; the head's flags and line have a reset, and the queue data are judged only while valid |
 | Every dispatcher proof takes one launch unit with its queue at the formal size (4 jobs, 2 sources), with the ingress, response unit, monitor and registers replaced by free inputs, and checks accelerator 0 of it | the whole top was not taken into a proof; the properties run as concurrent SVA in every top-level test at full size |
 | The full-size cluster layout misses one figure in each of its two runs: with a hold margin of 20 ps, hold at BC fails by 19.3 ps at 644 registered outputs (4,626 hold buffers); with 60 ps, hold is met at both corners but 5 pins of one rebuffered net reach 333.7 ps against the 320 ps slew limit, and hold repair inserts 99,137 buffers | one virtual clock latency serves both corners, so the outputs' hold at BC is checked against the WC insertion of 489 ps while the BC tree reaches the launching registers after 285 ps to 340 ps; a margin for the outputs alone, or a BC latency from the BC tree, was not tried. Two attempts were made; the settings keep the 60 ps margin |
-| In synthesis the port delays stay on the real clock, not on the virtual clock that the layout uses | synthesis counts port delays from the clock at the registers by its own estimate of the clock tree, and a given latency switches that estimate off; with the virtual clock and no latency the job dispatcher's outputs lost the estimated insertion (−224.2 ps). On the real clock `make synth` gives the figures it gave before (doc/layout.rst, section 2). The synthesis step of this session's layout runs still read the virtual clock without latency |
+| In synthesis the port delays stay on the real clock, not on the virtual clock that the layout uses | synthesis counts port delays from the clock at the registers by its own estimate of the clock tree, and a given latency switches that estimate off; with the virtual clock and no latency the job dispatcher's outputs lost the estimated insertion (−224.2 ps). On the real clock `make synth` gives the figures it gave before (doc/layout.rst, section 2). The synthesis step of the layout runs in doc/layout.rst, section 5, still read the virtual clock without latency |
 | The fabric interface laid out alone at full size is not routed and has no equivalence check; the rest of the fabric build (the core at 32 ports) is not laid out | setup and hold were met after the clock tree (+115.6 ps) without a change to the RTL, but setup repair took the utilization from 40 % to 52 % and global routing overflowed over 98 % of the die, up to 152 %, near the 64-entry table reads behind the 32 virtual ports; one attempt, a second at a lower utilization was not run |
 | Gate-level runs have no timing, and `make pnr` runs one cluster test on the netlist | the lock-invariant checker binds into the lock banks, which the flat netlist no longer has |
 | The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of the synchronization unit that `make coverage` reports as missed. The other misses, 6 lines and 4 branches, are the L2's (see the L2 coverage line below) |
