@@ -376,6 +376,47 @@ package sau_l2_pkg;
     L2_WAIT_ENTRY   = 2'h2
   } sau_l2_wait_e;
 
+  // The two lowest free trackers. The first has no free tracker below it,
+  // and the second is the first of those left. Both are picked in parallel
+  // and their indexes ORed together. The decision and the trackers each
+  // pick with this function, so they always name the same trackers.
+  typedef struct packed {
+    logic                   first_valid;
+    logic                   second_valid;
+    logic [TrackerW-1:0]    first;
+    logic [TrackerW-1:0]    second;
+  } sau_l2_free_pick_t;
+
+  function automatic sau_l2_free_pick_t l2_free_pick(logic [MaxTrackers-1:0] free);
+    sau_l2_free_pick_t      pick;
+    logic [MaxTrackers-1:0] first_hot;
+    logic [MaxTrackers-1:0] other;
+    logic [MaxTrackers-1:0] second_hot;
+
+    for (int unsigned tracker = 0; tracker < MaxTrackers; tracker++) begin
+      first_hot[tracker] = free[tracker] &&
+                           ((free & ((MaxTrackers'(1) << tracker) - MaxTrackers'(1))) == '0);
+    end
+    other = free & ~first_hot;
+    for (int unsigned tracker = 0; tracker < MaxTrackers; tracker++) begin
+      second_hot[tracker] = other[tracker] &&
+                            ((other & ((MaxTrackers'(1) << tracker) - MaxTrackers'(1))) == '0);
+    end
+
+    pick              = '0;
+    pick.first_valid  = |first_hot;
+    pick.second_valid = |second_hot;
+    for (int unsigned tracker = 0; tracker < MaxTrackers; tracker++) begin
+      if (first_hot[tracker]) begin
+        pick.first |= TrackerW'(tracker);
+      end
+      if (second_hot[tracker]) begin
+        pick.second |= TrackerW'(tracker);
+      end
+    end
+    return pick;
+  endfunction
+
   // Tracker as the decision sees it
   typedef struct packed {
     logic                   valid;

@@ -169,6 +169,14 @@ module sau_l2_tag
     return (32'(port) < NumCores) ? (SharerW'(1) << port) : '0;
   endfunction
 
+  // Fills, and stores without error, write their macro pair
+  function automatic logic may_write(source_e source, sau_l2_status_e status, logic bus_error,
+                                     sau_l2_op_e op);
+    return (source == SRC_FILL) ||
+           (((source == SRC_NEW) || (source == SRC_READMIT)) &&
+            (status == L2_ST_OK) && !bus_error && l2_is_store(op));
+  endfunction
+
   // ==========================================================================
   // Pipeline registers
   // ==========================================================================
@@ -463,12 +471,7 @@ module sau_l2_tag
 
   // Data hazard
   assign s2_may_write = s2_valid_q &&
-                        ((s2_q.source == SRC_FILL) ||
-                         (((s2_q.source == SRC_NEW) || (s2_q.source == SRC_READMIT)) &&
-                          (s2_q.req.status == L2_ST_OK) && !s2_q.bus_error &&
-                          l2_is_store(
-      s2_q.req.op
-  )));
+                        may_write(s2_q.source, s2_q.req.status, s2_q.bus_error, s2_q.req.op);
 
   always_comb begin
     hazard       = '0;
@@ -481,12 +484,7 @@ module sau_l2_tag
 
   // The tag-read stage's hazard, which the compare stage carries next cycle
   assign s1_may_write = s1_valid_q &&
-                        ((s1_q.source == SRC_FILL) ||
-                         (((s1_q.source == SRC_NEW) || (s1_q.source == SRC_READMIT)) &&
-                          (s1_q.req.status == L2_ST_OK) && !s1_q.bus_error &&
-                          l2_is_store(
-      s1_q.req.op
-  )));
+                        may_write(s1_q.source, s1_q.req.status, s1_q.bus_error, s1_q.req.op);
 
   always_comb begin
     hazard_next_o       = '0;
@@ -637,42 +635,20 @@ module sau_l2_tag
   logic [  EntryW-1:0] free_entry;
   logic [ Entries-1:0] free_entries_hot;
 
-  // The first free tracker is the one with no free tracker below it, and
-  // the second is the first of those left. Both are picked in parallel and
-  // their indexes ORed together.
-  logic [Trackers-1:0] free_trackers;
-  logic [Trackers-1:0] first_free_hot;
-  logic [Trackers-1:0] other_free;
-  logic [Trackers-1:0] second_free_hot;
-
   always_comb begin
-    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      free_trackers[tracker] = !trk_view_i[tracker].valid;
-    end
-    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      first_free_hot[tracker] = free_trackers[tracker] &&
-                                ((free_trackers & ((Trackers'(1) << tracker) - Trackers'(1))) ==
-                                 '0);
-    end
-    other_free = free_trackers & ~first_free_hot;
-    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      second_free_hot[tracker] = other_free[tracker] &&
-                                 ((other_free & ((Trackers'(1) << tracker) - Trackers'(1))) ==
-                                  '0);
-    end
+    sau_l2_free_pick_t pick;
+    logic [MaxTrackers-1:0] free;
 
-    first_free_valid  = |first_free_hot;
-    second_free_valid = |second_free_hot;
-    first_free        = '0;
-    second_free       = '0;
+    free = '0;
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      if (first_free_hot[tracker]) begin
-        first_free |= TrackerW'(tracker);
-      end
-      if (second_free_hot[tracker]) begin
-        second_free |= TrackerW'(tracker);
-      end
+      free[tracker] = !trk_view_i[tracker].valid;
     end
+    pick = l2_free_pick(free);
+
+    first_free_valid  = pick.first_valid;
+    second_free_valid = pick.second_valid;
+    first_free        = pick.first;
+    second_free       = pick.second;
 
     // Lowest free entry
     for (int unsigned entry = 0; entry < Entries; entry++) begin

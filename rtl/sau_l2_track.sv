@@ -305,42 +305,20 @@ module sau_l2_track
   logic [TrackerW-1:0] first_free;
   logic [TrackerW-1:0] second_free;
 
-  // The first free tracker is the one with no free tracker below it, and
-  // the second is the first of those left. Both are picked in parallel and
-  // their indexes ORed together.
-  logic [Trackers-1:0] free_trackers;
-  logic [Trackers-1:0] first_free_hot;
-  logic [Trackers-1:0] other_free;
-  logic [Trackers-1:0] second_free_hot;
-
   always_comb begin
-    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      free_trackers[tracker] = !trk_valid_q[tracker];
-    end
-    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      first_free_hot[tracker] = free_trackers[tracker] &&
-                                ((free_trackers & ((Trackers'(1) << tracker) - Trackers'(1))) ==
-                                 '0);
-    end
-    other_free = free_trackers & ~first_free_hot;
-    for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      second_free_hot[tracker] = other_free[tracker] &&
-                                 ((other_free & ((Trackers'(1) << tracker) - Trackers'(1))) ==
-                                  '0);
-    end
+    sau_l2_free_pick_t pick;
+    logic [MaxTrackers-1:0] free;
 
-    first_free_valid  = |first_free_hot;
-    second_free_valid = |second_free_hot;
-    first_free        = '0;
-    second_free       = '0;
+    free = '0;
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
-      if (first_free_hot[tracker]) begin
-        first_free |= TrackerW'(tracker);
-      end
-      if (second_free_hot[tracker]) begin
-        second_free |= TrackerW'(tracker);
-      end
+      free[tracker] = !trk_valid_q[tracker];
     end
+    pick = l2_free_pick(free);
+
+    first_free_valid  = pick.first_valid;
+    second_free_valid = pick.second_valid;
+    first_free        = pick.first;
+    second_free       = pick.second;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
