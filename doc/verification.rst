@@ -832,8 +832,8 @@ alone.
 ==========  ==========================  ========================  ========================
 Figure      ``rtl/``                    L2                        L2 runs alone
 ==========  ==========================  ========================  ========================
-Lines       99.8 % (4,258 of 4,265)     99.6 % (1,686 of 1,692)   99.6 % (1,686 of 1,692)
-Branches    99.7 % (1,909 of 1,914)     99.5 % (771 of 775)       99.5 % (771 of 775)
+Lines       99.8 % (4,248 of 4,255)     99.6 % (1,676 of 1,682)   99.6 % (1,676 of 1,682)
+Branches    99.7 % (1,889 of 1,894)     99.5 % (751 of 755)       99.5 % (751 of 755)
 ==========  ==========================  ========================  ========================
 
 All 115 bins of the L2's covergroups are hit, none excluded. The bins

@@ -93,8 +93,8 @@ each step are listed in tools/README.rst.
 | Starvation flag after the limit is exceeded | next cycle | next cycle | `make test` (`fairness_basic`, fairness unit test) |
 | Lock invariants at 4 requesters, 4 locks, 4-bit tickets | proved | proved unbounded (k-induction, k = 3) | `make formal` |
 | Planted test bugs caught | 30, at most 2 waived | 29 caught, 1 proved equivalent (M20) | `make mutants` |
-| Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, the shared L2, and the unit testbenches (the L2 bank's and the RAM wrappers' among them) | 90 % | 99.8 % (4,258 of 4,265) | `make coverage` |
-| Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,909 of 1,914) | `make coverage` |
+| Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, the shared L2, and the unit testbenches (the L2 bank's and the RAM wrappers' among them) | 90 % | 99.8 % (4,248 of 4,255) | `make coverage` |
+| Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,889 of 1,894) | `make coverage` |
 | Functional cover points of the test plan, all three blocks | all hit or excluded with a reason | 494 of 494 bins hit, 2 excluded | `make coverage` |
 | Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +134.6 ps (+34.6 ps against the period less 100 ps of uncertainty; memory lane loop +81.4 ps, drain +40.8 ps) | `make synth` |
 | Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +103.9 ps (+3.9 ps against the period less 100 ps) | `make synth` |
@@ -116,7 +116,7 @@ each step are listed in tools/README.rst.
 | Routed netlist against the RTL, full size | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins, in 5 min 21 s and 7.4 GiB | `make pnr-full` |
 | Layout run time and peak memory, full size | within an hour and the machine's memory | 20 min 24 s and 8.6 GiB, 4 threads on shared cores | `make pnr-full` |
 | Fabric interface alone at full size | every net routed, no negative slack, equivalent to its RTL | 308,564 cells; setup +115.6 ps and no hold violation after the clock tree; global routing overflowed (up to 152 % of capacity), not routed, no equivalence check (known issues) | `make pnr-fabric` |
-| CI run on 8 cores, all three blocks | about half an hour | 1,203 s (20.1 min) on a clean clone, every step passing: lint 79 s, elab 6 s, test 1,106 s, coverage 12 s, formal 299 s, mutants 1,172 s, in three chains at once | `bash .ci/run` |
+| CI run on 8 cores, all three blocks | about half an hour | 1,150 s (19.2 min) on a clean clone, every step passing: lint 64 s, elab 7 s, test 1,068 s, coverage 12 s, formal 320 s, mutants 1,118 s, in three chains at once | `bash .ci/run` |
 
 Synthesis is run with 100 ps of setup uncertainty on the ideal clock, which
 stands in for the clock tree and keeps a margin. Slack against the bare
@@ -287,7 +287,7 @@ response, every L1 read hit and the memory port in every run.
 | Message model and pipeline model, five runs, the pipeline model following the bank's current stages | no error | no error in any run, 660,592 to 2,545,649 states, 58 to 142 s each | `make model` |
 | One bank at the formal size: a line held by one tracker at most and never performed while its invalidations are outstanding, every admitted request answered exactly once, one port's requests to one line performed in order, a parked request re-admitted within 28 counted cycles while the trackers drain | proved, a bounded proof stating its depth and reaching a fill and an eviction | bounded proofs at 22, 26, 24 and 42 cycles; covers reach a fill at cycle 13 and an eviction at cycle 21 (known issues) | `make formal` |
 | Drain acknowledged only with its epoch empty, drain unit at the formal size | proved | proved unbounded | `make formal` |
-| Line and branch coverage of rtl/sau_l2*.sv, the L2's top-level runs with the bank testbench | 90 % each | 99.6 % of lines (1,686 of 1,692) and 99.5 % of branches (771 of 775), the same from the top-level runs alone (known issues) | `make coverage` |
+| Line and branch coverage of rtl/sau_l2*.sv, the L2's top-level runs with the bank testbench | 90 % each | 99.6 % of lines (1,676 of 1,682) and 99.5 % of branches (751 of 755), the same from the top-level runs alone (known issues) | `make coverage` |
 | The L2's cover points of the test plan | all hit or excluded with a reason | 115 of 115 bins hit, none excluded | `make coverage` |
 | Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | −128.0 ps on the final sources (known issues): trackers −128.0 ps, tag pipeline −56.5 ps, ingress +61.9 ps, responses +49.5 ps, data paths +178.5 ps; the synthesizer's layout estimate meets the clock with 8 ps to spare. Before the timing work −298.4 ps | `make synth` |
 | Cells, full size | none given | 602,316 (139,161 µm²), 97,157 of them registers: responses 266,825, trackers 117,202, ingress 82,247, tag pipelines 66,729, data paths 40,457, memory port 20,891, registers 2,736, drain 1,900, walker 707, top-level glue 2,622 | `make synth` |
