@@ -11,7 +11,10 @@ module sau_timebase
   /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic              clk_i,
+  // Used as a synchronous clear of the count registers as well
+  /* verilator lint_off SYNCASYNCNET */
   input  logic              rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
   input  logic              frame_pulse_i,
   output logic [ TimeW-1:0] time_o,
   output logic              reload_o,
@@ -87,7 +90,11 @@ module sau_timebase
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The count registers are cleared at a clock edge, not asynchronously.
+  // time_o leaves the block and the job dispatcher samples it in several
+  // registers, so it must change only at clock edges, also when the reset
+  // is asserted between them.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       reload_q     <= 1'b0;
       frame_q      <= '0;
