@@ -97,6 +97,14 @@ block registers it, so the time of cycle ``c`` is seen by the rules of cycle
 ``c + 1``. The done port has no ready and takes one done per accelerator and
 cycle.
 
+Inputs are sampled at the rising edge of ``clk_i`` and must change only at
+clock edges, except ``rst_ni``, which is asserted asynchronously (section
+9.1). ``time_i`` feeds several registers, the time step compare and the
+lead check among them, so it must not change between edges. The
+synchronization unit's time base meets this also across that unit's block
+reset (Siwa-SAU Interface Specification, section 2.1). No output depends
+combinationally on ``time_i``.
+
 3 Transfers
 ===========
 

@@ -109,6 +109,17 @@ Port                   Dir    Type                  Description
 A response channel has no backpressure. The cluster wires ``bcast_o`` to
 every port.
 
+Inputs are sampled at the rising edge of ``clk_i`` and must change only at
+clock edges, except ``rst_ni``, which is asserted asynchronously (section
+9.1), and ``req_rst_ni``, which the block registers before use (section
+9.2). The L2 meets this for ``drain_ack_i`` also across its own block reset,
+because it drives the acknowledgment from a register that its reset clears
+at a clock edge. ``time_o`` changes only at clock edges, also when
+``rst_ni`` falls between them, because the time base is cleared at the
+first clock edge with ``rst_ni`` low. The other registered outputs, among
+them ``drain_req_o``, go low as soon as ``rst_ni`` falls. No output depends
+combinationally on ``drain_ack_i``.
+
 2.2 Fabric build
 ----------------
 
@@ -623,8 +634,8 @@ is still sent.
 ``rst_ni`` is asserted asynchronously and released synchronously to
 ``clk_i``. It clears all control state: port queues, lock and waiter
 tables, release queues, drain requests, arbitration pointers, doorbell
-pending, armed and enable bits, the time base, the fairness monitor and the
-registers. The memory and the doorbell compare values are not reset, and a
+pending, armed and enable bits, the time base (at the first clock edge with
+``rst_ni`` low, section 2.1), the fairness monitor and the registers. The memory and the doorbell compare values are not reset, and a
 memory write still in flight is lost (section 6). Let
 cycle ``R`` be the first cycle with ``rst_ni`` high. In cycle ``R`` every
 requester counts as in reset, so no port is ready. A request presented in

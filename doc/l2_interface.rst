@@ -103,6 +103,15 @@ Port                       Dir    Type                        Description
 ``sau_l2_req_t`` and ``sau_l2_rsp_t`` by default. The AXI signals are listed
 in section 9.1.
 
+Inputs are sampled at the rising edge of ``clk_i`` and must change only at
+clock edges, with two exceptions. ``rst_ni`` falls asynchronously (section
+11.1). ``drain_req_i`` falls between edges when the synchronization unit's
+block reset is asserted, so the L2 captures each bit in one register before
+any use (section 8). ``drain_ack_o`` is driven from a register that the
+block reset clears at the next clock edge rather than asynchronously, so it
+changes only at clock edges. No output depends combinationally on
+``drain_req_i``.
+
 3 Transfers
 ===========
 
@@ -515,10 +524,11 @@ port the invalidation of its lowest-numbered tracker that has one for it.
 =======
 
 The drain handshake is the synchronization unit's. ``drain_req_i[p]`` is a
-level, and ``drain_ack_o[p]`` is high for one cycle. The L2 acknowledges when
-every ``WRITE`` and atomic that port ``p`` handed over before the cycle in
-which ``drain_req_i[p]`` rose has been performed, answered with an error, or
-discarded by a port reset.
+level, and ``drain_ack_o[p]`` is high for one cycle. The L2 registers the
+request, so the drain logic of cycle ``c`` sees the request of cycle
+``c − 1``. The L2 acknowledges when every ``WRITE`` and atomic that port
+``p`` handed over no later than the cycle in which ``drain_req_i[p]`` rose
+has been performed, answered with an error, or discarded by a port reset.
 
 Each port keeps two counts of its writes and atomics, one per drain epoch.
 A request takes the port's current epoch at its handshake and leaves its
@@ -529,20 +539,27 @@ A handshake in ``f`` counts in the new epoch. The acknowledgment is high in
 the cycle after the one in which the old epoch's count is zero at its end,
 and no earlier than ``f + 1``.
 
-The flip cycle ``f`` is the first cycle from the rise ``t`` on in which the
-other epoch's count was zero at the end of the cycle before. That count is
-zero unless an earlier drain was abandoned, so normally ``f = t``, and with
-nothing outstanding the acknowledgment is high in ``t + 1``.
+For a request that rises in cycle ``t``, the flip cycle ``f`` is the first
+cycle from ``t + 1`` on in which the other epoch's count was zero at the end
+of the cycle before. That count is zero unless an earlier drain was
+abandoned, so normally ``f = t + 1``, and with nothing outstanding the
+acknowledgment is high in ``t + 2``.
 
-Nothing is acknowledged while the request is low. A drain whose request
-falls before its acknowledgment is abandoned. Its old epoch may still hold
-requests, and the next drain keeps the current epoch until they have left.
-No handshake joins that epoch meanwhile, so the wait is bounded under any
-stream of stores. The acknowledgment of a drain is therefore high no later
-than the cycle after both of the following have happened: every request of
-the abandoned drain's epoch has left its count, which sets ``f``, and every
-request handed over before ``f`` has left its count. A drain that is itself
-abandoned before ``f`` flips nothing.
+The acknowledgment of cycle ``c`` is decided in ``c − 1`` from the registered
+request, so it is high only if the request was high in every cycle from
+``t`` to ``c − 2``. It can therefore be high in the first two cycles in which
+the request is low, and the synchronization unit ignores it there. A drain
+whose request falls before its acknowledgment is decided is abandoned. Its
+old epoch may still hold requests, and the next drain keeps the current
+epoch until they have left. No handshake joins that epoch meanwhile, so the
+wait is bounded under any stream of stores. The acknowledgment of a drain is
+therefore high no later than the cycle after both of the following have
+happened: every request of the abandoned drain's epoch has left its count,
+which sets ``f``, and every request handed over before ``f`` has left its
+count. A drain that is itself abandoned before ``f`` flips nothing. Because
+the request is captured in one register, a request that falls between two
+clock edges is seen as if it had fallen at one of them, and both counts
+stay exact.
 
 The L2 pairs with the synchronization unit's cluster build, whose 20 drain
 pairs are its ports.
