@@ -66,8 +66,8 @@ grants and the advance holds that face the core.
 The neighbours' registers hang on the same cluster clock tree as those of
 the block. The port delays are therefore taken against a virtual copy of
 the clock (``clk_virtual``), whose latency in the layout is the insertion
-delay of the tree at WC: the longest for the late (setup) side and the
-shortest for the early (hold) side. Until the tree is built, ``clk_i`` is
+delay of the tree: the longest at WC for the late side and the shortest at
+BC for the early side. Until the tree is built, ``clk_i`` is
 ideal and takes the longest insertion as its latency, so register and input
 paths time as they would without latency. After clock tree synthesis the
 flow propagates ``clk_i`` and its own latency no longer counts.
@@ -86,24 +86,22 @@ synthesis step of the runs in section 5 still read the port delays on
 that reading. The layout steps read the constraints as described above.
 
 The insertion delays in the constraints are listed below with their
-source, beside the insertion at WC of the tree that the runs of section 5
-built under them. The next run of each top should take its figures from
-the last column.
+source. Each was read from the clock tree report of the top's last run
+before these constraints, or estimated where no tree was built.
 
-================  ========  =======  =====================================  ==========
-Target            Shortest  Longest  Source                                 Tree built
-================  ========  =======  =====================================  ==========
-``pnr``           235 ps    251 ps   first ``make pnr``, under an estimate  229–246 ps
-``pnr-full``      475 ps    489 ps   ``make pnr-full``, earlier run         499–537 ps
-``pnr-fabric``    413 ps    421 ps   ``make pnr-fabric``, earlier run       428–461 ps
-``pnr-dispatch``  420 ps    420 ps   estimate, from the fabric interface    401–422 ps
-``pnr-l2``        480 ps    480 ps   estimate, from the full-size cluster   not built
-================  ========  =======  =====================================  ==========
+================  =========  ========  ======================================
+Target            Early, BC  Late, WC  Source
+================  =========  ========  ======================================
+``pnr``           123 ps     246 ps    earlier ``make pnr``
+``pnr-full``      289 ps     537 ps    earlier ``make pnr-full``
+``pnr-fabric``    240 ps     461 ps    earlier ``make pnr-fabric``
+``pnr-dispatch``  215 ps     422 ps    earlier ``make pnr-dispatch``
+``pnr-l2``        289 ps     537 ps    estimate, from the full-size cluster
+================  =========  ========  ======================================
 
-The virtual clock has one latency for both corners, while the tree at BC
-is about half as deep (123 ps to 138 ps at the layout size). Outputs with
-short paths can therefore need hold buffers at BC, while inputs keep a
-wide hold margin there.
+STA takes the early latency for the launch of an input's hold and removal
+checks and the late latency for the capture of an output's hold check, at
+both corners.
 
 The requester resets (``req_rst_ni``) are sampled as data and are timed as
 data inputs. The block reset (``rst_ni``) is asserted asynchronously. Its

@@ -9,11 +9,11 @@
 # ASAP7 libraries count time in picoseconds
 set clock_period 2222
 
-# Estimated insertion delay. No clock tree of the dispatcher has been built
-# under these constraints, and the fabric interface, nearest in size, gave
-# 413 ps to 421 ps at WC.
-set insertion_late  420
-set insertion_early 420
+# Insertion delay of the clock tree, rising edge, from the clock tree report
+# of the last dispatcher layout (make pnr-dispatch): the longest at WC for
+# the late side and the shortest at BC for the early side
+set insertion_late  422
+set insertion_early 215
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 

@@ -9,10 +9,11 @@
 # ASAP7 libraries count time in picoseconds
 set clock_period 2222
 
-# Insertion delay of the clock tree at WC, from the clock tree report of
-# the laid-out fabric interface (make pnr-fabric)
-set insertion_late  421
-set insertion_early 413
+# Insertion delay of the clock tree, rising edge, from the clock tree report
+# of the last fabric interface layout (make pnr-fabric): the longest at WC
+# for the late side and the shortest at BC for the early side
+set insertion_late  461
+set insertion_early 240
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 

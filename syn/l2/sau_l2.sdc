@@ -9,10 +9,12 @@
 # ASAP7 libraries count time in picoseconds
 set clock_period 2222
 
-# Estimated insertion delay. No clock tree of the L2 has been built yet, and
-# the full-size cluster with its 32 macros gave 475 ps to 489 ps at WC.
-set insertion_late  480
-set insertion_early 480
+# Estimated insertion delay. No clock tree of the L2 has been built yet, so
+# the figures are those of the last full-size cluster layout with its 32
+# macros: the longest at WC for the late side and the shortest at BC for
+# the early side.
+set insertion_late  537
+set insertion_early 289
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 

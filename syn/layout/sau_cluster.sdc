@@ -9,10 +9,11 @@
 # ASAP7 libraries count time in picoseconds
 set clock_period 2222
 
-# Insertion delay of the clock tree at WC, from the clock tree report of
-# the full-size layout (make pnr-full)
-set insertion_late  489
-set insertion_early 475
+# Insertion delay of the clock tree, rising edge, from the clock tree report
+# of the last full-size layout (make pnr-full): the longest at WC for the
+# late side and the shortest at BC for the early side
+set insertion_late  537
+set insertion_early 289
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 

@@ -9,10 +9,11 @@
 # ASAP7 libraries count time in picoseconds
 set clock_period 2222
 
-# Insertion delay of the clock tree at WC, rising edge, from the clock tree
-# report of the layout-size layout (make pnr)
-set insertion_late  251
-set insertion_early 235
+# Insertion delay of the clock tree, rising edge, from the clock tree report
+# of the last layout-size layout (make pnr): the longest at WC for the late
+# side and the shortest at BC for the early side
+set insertion_late  246
+set insertion_early 123
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
