@@ -18,6 +18,7 @@ SLACK = re.compile(
     r"^slack (\S+)\s+(setup|hold)\s+worst\s+(\S+)\s+total\s+(\S+)\s+"
     r"failing\s+(\d+)\s+endpoints\s+(\d+)$")
 RESET = re.compile(r"^reset (\S+)\s+(recovery|removal)\s+worst\s+(\S+)\s+endpoints\s+(\d+)$")
+PORT = re.compile(r"^port (\S+)\s+(inputs|outputs)\s+hold\s+worst\s+(\S+)\s+failing\s+(\d+)\s+endpoints\s+(\d+)$")
 RULES = re.compile(r"^drv slew (\d+) capacitance (\d+) fanout (\d+)$")
 NETS = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+) area (\S+)$")
@@ -52,7 +53,7 @@ def count_cells(netlist):
 
 
 def read_signoff(path):
-    slack, reset = {}, {}
+    slack, reset, port = {}, {}, {}
     rules = nets = cells = None
     for line in read_text(path).splitlines():
         line = line.strip()
@@ -62,6 +63,8 @@ def read_signoff(path):
             slack[(match.group(1), match.group(2))] = (float(match.group(3)), float(match.group(4)))
         elif match := RESET.match(line):
             reset[(match.group(1), match.group(2))] = (float(match.group(3)), int(match.group(4)))
+        elif match := PORT.match(line):
+            port[(match.group(1), match.group(2))] = (float(match.group(3)), int(match.group(4)))
         elif match := RULES.match(line):
             rules = tuple(int(value) for value in match.groups())
         elif match := NETS.match(line):
@@ -77,10 +80,13 @@ def read_signoff(path):
         for side in ("recovery", "removal"):
             if (corner, side) not in reset:
                 raise ReportError(f"{path}: no reset {side} slack at corner {corner}")
+        for side in ("inputs", "outputs"):
+            if (corner, side) not in port:
+                raise ReportError(f"{path}: no {side} hold slack at corner {corner}")
     for name, value in (("design rule", rules), ("net", nets), ("cell", cells)):
         if value is None:
             raise ReportError(f"{path}: no {name} line")
-    return slack, reset, rules, nets, cells
+    return slack, reset, port, rules, nets, cells
 
 
 def read_usage(path):
@@ -140,7 +146,7 @@ def read_metric(path, key):
 # ============================================================================
 def collect(args):
     reports, logs, results = Path(args.reports), Path(args.logs), Path(args.results)
-    slack, reset, rules, nets, cells = read_signoff(reports / "6_signoff.rpt")
+    slack, reset, port, rules, nets, cells = read_signoff(reports / "6_signoff.rpt")
     drc = int(read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     synthesized = count_cells(results / "1_2_yosys.v")
 
@@ -175,6 +181,9 @@ def collect(args):
         worst, total = slack[(corner, "hold")]
         rows.append((f"worst hold slack {corner} (ps)", worst, "0 or more", worst >= 0))
         rows.append((f"hold TNS {corner} (ps)", total, "0", total == 0))
+        for side in ("inputs", "outputs"):
+            worst, failing = port[(corner, side)]
+            rows.append((f"{side} hold slack {corner} (ps)", worst, "0 or more", worst >= 0))
         for side in ("recovery", "removal"):
             worst, count = reset[(corner, side)]
             rows.append((f"rst_ni {side} slack {corner} (ps)", worst, "0 or more", worst >= 0))

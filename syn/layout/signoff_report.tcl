@@ -43,6 +43,26 @@ foreach corner $::env(CORNERS) {
 }
 
 # ============================================================================
+# Ports
+# ============================================================================
+# Hold of the paths from the data inputs, launched at the virtual clock's
+# early latency, and of the paths into the outputs, captured at its late
+# latency
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni {clk_i rst_ni}} {
+    lappend data_inputs $port
+  }
+}
+foreach corner $::env(CORNERS) {
+  foreach {side selection} [list inputs [list -from $data_inputs] outputs [list -to [all_outputs]]] {
+    lassign [endpoint_slack $corner min {*}$selection] worst total failing count
+    puts $channel [format "port %-3s %-7s hold worst %10.2f failing %6d endpoints %6d" \
+                     $corner $side $worst $failing $count]
+  }
+}
+
+# ============================================================================
 # Reset release
 # ============================================================================
 # Paths from rst_ni end at the clear and set pins of the flops, so the late
