@@ -269,7 +269,7 @@ package sau_fab_env_pkg;
           compare_bit(cycle, $sformatf("drain_req_o[%0d]", r), expected.drain_req[r], out.drain_req[r]);
         end
       end
-      if (enabled[GRP_TIME]) begin
+      if (enabled[GRP_TIME] && model.time_base_known()) begin
         if (out.time_base === expected.time_base) pass();
         else fail($sformatf("cycle %0d port time_o: expected 0x%016h seen 0x%016h",
                             cycle, expected.time_base, out.time_base));

@@ -277,6 +277,7 @@ package sau_ref_model_pkg;
 
     // Time base and doorbells
     protected logic [63:0] time_base;
+    protected bit          time_known;
     protected bit          reload;
     protected logic [40:0] reload_frame;
     protected bit [31:0]   db_pending [CoreCount];
@@ -343,6 +344,7 @@ package sau_ref_model_pkg;
       end
       foreach (db_compare[k, i]) db_compare[k][i] = '0;
       reset_state();
+      time_known = 1'b0;
     endfunction
 
     // Memory contents and doorbell compare values survive the block reset.
@@ -381,6 +383,7 @@ package sau_ref_model_pkg;
       end
 
       time_base    = '0;
+      time_known   = 1'b1;
       reload       = 1'b0;
       reload_frame = '0;
       foreach (db_pending[k]) begin
@@ -523,6 +526,7 @@ package sau_ref_model_pkg;
     function ports_out_t predict(ports_in_t in);
       ports_out_t out;
       out = '0;
+      out.time_base = time_base;
       if (in.rst_n !== 1'b1) return out;
 
       for (int r = 0; r < ReqCount; r++) begin
@@ -547,6 +551,7 @@ package sau_ref_model_pkg;
       channel_out_t out;
       int           first;
       out = '0;
+      out.time_base = time_base;
       if (in.rst_n !== 1'b1) return out;
 
       out.req_ready = free_slot() >= 0 && since_reset != 0;
@@ -674,6 +679,12 @@ package sau_ref_model_pkg;
     // ========================================================================
     // Clock edge
     // ========================================================================
+    // The time base is cleared at the first clock edge in the block reset, so
+    // it is unknown until a reset cycle has been stepped.
+    function bit time_base_known();
+      return time_known;
+    endfunction
+
     function void step(ports_in_t in);
       clock(from_ports(in));
     endfunction

@@ -125,7 +125,7 @@ class sau_scoreboard;
     end
 
     // Time base
-    if (enabled[GRP_TIME]) compare_time(cycle, expected.time_base, out.time_base);
+    if (enabled[GRP_TIME] && model.time_base_known()) compare_time(cycle, expected.time_base, out.time_base);
 
     // Interrupts and starvation
     if (enabled[GRP_DB_IRQ]) begin
