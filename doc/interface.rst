@@ -309,7 +309,7 @@ acknowledgment; for the supervisor command, the first cycle in which it is
 offered. The bank accepts the event with the earliest timestamp. Ties go to
 the lower requester number, with the supervisor counting as requester
 ``num_req``, and between a requester's own completion and port head, to the
-completion. Timestamps older than ``2^age_bits − 1`` cycles count as equal
+completion. Timestamps ``2^age_bits − 1`` or more cycles old count as equal
 to each other.
 
 A release at a port head is offered only while its requester's release
@@ -364,7 +364,9 @@ flag in ``data[8]``. A waiting take response is marked granted when the
 broadcast of its lock with its ticket as serving value (or, in the fabric
 build, the grant it would cause) is in or before its response cycle. A
 requester that is told it waits therefore watches only the broadcasts after
-its response.
+its response. In the fabric build a now-serving message (section 8.2) can be
+presented before the take response that reported the wait. A source keeps a
+message of a lock whose take is outstanding as its grant.
 
 5.3 Release
 -----------
@@ -403,7 +405,9 @@ acknowledgment.
   entries leave the queue out of order. The entry leaves the queue when its
   bank accepts it.
 
-The L2 drains the requester's earlier writes before it acknowledges. It
+The L2 drains the requester's earlier writes before it acknowledges. A
+requester must hand every write that a release is to cover to the L2 no
+later than the cycle in which it hands the release to the block. The L2
 abandons a drain when the request falls without an acknowledgment and never
 acknowledges later than ``drain_quiet_cycles − 1`` cycles after such a fall.
 After the block reset every drain request stays low for
@@ -549,12 +553,13 @@ reload skipped its compare value. Firing sets the pending bit and clears the
 armed bit at the end of ``c``. A doorbell that is already pending stays
 pending, so one delivery is seen once. A claim in the cycle in which a
 doorbell fires returns the earlier pending state and leaves the new firing
-pending.
+pending. An arm executed in the cycle in which the doorbell fires by its old
+compare value leaves it pending and armed with the new value, unless the
+arm itself fires it.
 
-``db_irq_o[k]`` is high in cycle ``c + 2`` when a doorbell of core ``k``
-that is enabled fires in cycle ``c``, and stays high while any enabled
-doorbell of the core is pending. It is low in every cycle in which core
-``k`` is in reset.
+``db_irq_o[k]`` is high in cycle ``c + 2`` when an enabled doorbell of core
+``k`` is pending at the end of cycle ``c`` and core ``k`` is in reset in
+neither ``c + 1`` nor ``c + 2``. It is low otherwise.
 
 8 Fabric build
 ==============
@@ -605,14 +610,21 @@ The response channel carries two kinds of transfers (``sau_fab_rsp_t``):
   broadcasts. No message is sent when the waiter's take response is marked
   granted (section 5.2). Free locks and skips send nothing.
 
-The channel is valid in every cycle in which a transfer is pending, and a
-transfer once presented stays unchanged until ``fab_rsp_ready_i`` is high.
-The order among pending transfers is free.
+The channel is valid in every cycle in which a transfer is pending, except
+when the only pending transfers are responses not yet presented whose
+sources are in reset (section 8.3). A transfer once presented stays
+unchanged until ``fab_rsp_ready_i`` is high. When no transfer is presented
+from an earlier cycle, the channel presents the first pending transfer in
+round-robin order over the table entries 0 to ``fabric_table_depth − 1`` and
+then the message entries of lock banks 0 to ``num_lock_banks − 1``. The
+search starts after the transfer presented last, at table entry 0 after the
+block reset.
 
-Each lock bank has one message entry. In the fabric build a release
-completion or a force-advance is offered to its lock bank (section 4.3)
-only while that bank's message entry is empty at the start of the cycle,
-so a grant message is never lost under backpressure.
+Each lock bank has one message entry, which is freed at the end of the cycle
+in which its message is taken from the channel. In the fabric build a
+release completion or a force-advance is offered to its lock bank (section
+4.3) only while that bank's message entry is empty at the start of the
+cycle, so a grant message is never lost under backpressure.
 
 8.3 Source reset
 ----------------
@@ -620,10 +632,11 @@ so a grant message is never lost under backpressure.
 A source reset (``req_rst_ni[s]``) has the meaning of section 9.2. In every
 cycle in which source ``s`` is in reset, its table entries are freed at the
 end of the cycle: requests not yet taken by the virtual port, requests in
-flight in the block, and responses not yet presented on the channel. A
-response already presented stays until it is taken, because a presented
-transfer never changes, and a now-serving message already pending for ``s``
-is still sent.
+flight in the block, and responses not yet presented on the channel. Such a
+response is not presented in that cycle, even when no other transfer is
+pending. A response already presented stays until it is taken, because a
+presented transfer never changes, and a now-serving message already pending
+for ``s`` is still sent.
 
 9 Resets
 ========
@@ -680,8 +693,9 @@ returns the register as it stands in that cycle. A write takes effect at the
 end of that cycle.
 A write to the command register completes when its lock bank has executed
 the command. An unmapped address, a write to a read-only register and a
-refused command answer with ``pslverr_o`` high. Byte strobes other than all
-ones are treated as all ones.
+refused command answer with ``pslverr_o`` high. A read of ``CMD`` returns
+zero with no error. The two low address bits are ignored, and byte strobes
+other than all ones are treated as all ones.
 
 10.2 Register map
 -----------------
@@ -701,7 +715,10 @@ Offset      Name                 Access  Fields
 0x014       ``CMD_STATUS``       RO      [3:0] status of the last command
 0x018       ``INSPECT0``         RO      [1:0] state, [12:8] owner, [23:16] next,
                                          [31:24] serving, of the last inspected lock
-0x01c       ``INSPECT1``         RO      hold start of the last inspected lock
+0x01c       ``INSPECT1``         RO      grant cycle of the last inspected lock if HELD or
+                                         RELEASING, counted from 0 in cycle ``R`` of the
+                                         block reset, modulo 2^32 (the frame pulse does
+                                         not reload it)
 0x020       ``TIME_LO``          RO      time base [31:0] of the access cycle; a read latches ``TIME_HI``
 0x024       ``TIME_HI``          RO      time base [63:32] latched by the last ``TIME_LO`` read
 0x030       ``IRQ_STATUS``       W1C     [0] fairness event logged, [1] command refused
@@ -723,7 +740,8 @@ Only the ``CLASS_MAP`` registers that hold a lock of the build exist
 ``sup_irq_o`` is high in every cycle in which a bit of ``IRQ_STATUS`` is set
 whose enable in ``CTRL`` is set. ``IRQ_STATUS[1]`` is set at the end of the
 cycle in which a refused command completes, so it reads as set, and raises
-``sup_irq_o``, from the cycle after ``pready_o``.
+``sup_irq_o``, from the cycle after ``pready_o``. A bit that is set in the
+cycle of a write that clears it stays set.
 
 10.3 Commands
 -------------
