@@ -338,10 +338,19 @@ priority order:
 4. a new request, picked round robin over the ports whose queue head is for
    this bank.
 
-A port is passed over while it is in reset, while its output queue has no
-room for the head's response (section 7.2), and while the head is held by
-the data hazard rule of section 6.7. New requests are also held while the
-park buffer lacks room (section 6.5).
+The round robin starts its search at the port after the one last admitted,
+at port 0 after the block reset. A port is passed over while it is in
+reset, while its output queue has no room for the head's response (section
+7.2), and while the head is held by the data hazard rule of section 6.7. New
+requests are also held while the park buffer lacks room (section 6.5).
+
+A port is still found by the search in the first cycle of its reset. In a
+cycle in which the first two ports that the search finds are both in the
+first cycle of a port reset, the bank admits no new request, even when a
+later port competes. For example, when three ports hand over requests for
+one bank in one cycle after the block reset and the lowest two enter reset
+in the next cycle, the third is answered 8 cycles after its handshake
+instead of 7.
 
 6.3 Hit latency
 ---------------
@@ -499,10 +508,11 @@ contends, the fill is admitted in ``r + 2`` and the parked request in
 
 Each port has one ordered output queue of ``out_queue_beats`` response
 beats and one further slot for an invalidation. Beats leave in the order
-they entered, one per cycle while ``rsp_ready_i`` is high. A response and
-its beats enter at the end of its data-out cycle. Responses of several
-banks that enter in one cycle go in bank order, and an invalidation entering
-in that cycle goes behind them.
+they entered, one per cycle while ``rsp_ready_i`` is high. A presented beat
+stays unchanged until ``rsp_ready_i`` is high, unless its port enters reset.
+A response and its beats enter at the end of its data-out cycle. Responses
+of several banks that enter in one cycle go in bank order, and an
+invalidation entering in that cycle goes behind them.
 
 7.2 Reservation
 ---------------
@@ -529,6 +539,9 @@ request, so the drain logic of cycle ``c`` sees the request of cycle
 ``c − 1``. The L2 acknowledges when every ``WRITE`` and atomic that port
 ``p`` handed over no later than the cycle in which ``drain_req_i[p]`` rose
 has been performed, answered with an error, or discarded by a port reset.
+A requester must hand every write that a release is to cover to the L2 no
+later than the cycle in which it hands the release to the synchronization
+unit.
 
 Each port keeps two counts of its writes and atomics, one per drain epoch.
 A request takes the port's current epoch at its handshake and leaves its
