@@ -300,7 +300,6 @@ response, every L1 read hit and the memory port in every run.
 | The shared L2 misses 450 MHz at the slow corner on its final sources: −128.0 ps on the netlist before repair (−28.0 ps against the bare period), 11 endpoints in the trackers and 83 in the tag pipelines, on the paths from the trackers' valid bits through the free tracker picks into the loads of the tracker fields, and through the decision into the set state | two attempts were made. The first registered the data hazard hold in the ingress, the park readiness, the invalidation acknowledgments and the set-state writes in the bank, and the response unit's epoch compare; on the bank's own commit the whole L2 met the clock with +23.8 ps to spare and no failing endpoint. The second registered the response unit's write offsets a cycle ahead and tried a copy of the trackers' valid bits for the decision (reverted, no gain). The bank's logic did not change between the runs, yet its worst slack moved from +33.8 ps to −137.2 ps, because synthesis spends on area the slack that its layout estimate calls spare (the estimate meets the clock with 8 ps) and leaves the pick nets, which load every field of two trackers, unbuffered before repair |
 | The L2's response unit is 266,825 cells, mostly the 16-way write select of each of its 160 beat slots | up to four bank responses and an invalidation enter a port's queue in one cycle; area is no target, and the layout has not pointed at the merge |
 | The shared L2 is not laid out: `make pnr-l2` (full size, 28 macros) is prepared, and its synthesis step and floorplan ran on an earlier state of the RTL (585,885 cells, 28 macros placed, 2.9 GiB), but no full run was made, so the L2 has no release | the full run was to wait until synthesis meets 450 MHz, and the full-size SAU runs took the machine's time |
-| In a cycle in which both the winner and the runner-up of an L2 bank's round robin enter port reset, that bank admits no new request | port resets are applied after the round-robin search, to meet timing |
 | The L2 scoreboard checks each byte against time windows and per-port order, so some orders of overlapping concurrent writes that no later read or atomic contradicts are not checked; the L2 counters are checked at rest and not after port resets | the performing order inside a bank is not observed at the ports |
 | The bank testbench does not predict victim choice or `new_accept_o` exactly | it checks the park-credit limit and that a line is not refilled before its set has seen more lines than ways |
 | No L2 Murphi run has two cores, the accelerator and three addresses at once, and neither model covers error responses, bus errors, port resets, the drain or the walker; the pipeline model treats `WRITE` as an atomic and has one set | larger runs did not finish in five minutes; the L2 specification section 13 lists what each run leaves out; the pipeline model forwards every decision's values at once instead of through the decision register, which gives each decision the same view |
