@@ -53,6 +53,7 @@ module sau_l2_drain
   // Ports
   // ==========================================================================
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    logic                     req_q;
     logic                     req_seen_q;
     logic                     epoch_q;
     logic [1:0][  StoreW-1:0] count_q;
@@ -68,13 +69,27 @@ module sau_l2_drain
     logic [1:0][    SumW-1:0] count_d;
 
     // ------------------------------------------------------------------------
+    // Registered request
+    // ------------------------------------------------------------------------
+    // The request can fall between clock edges when the synchronization
+    // unit's block reset is asserted. Every rule below reads this one
+    // register, so all of them see the fall in the same cycle.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_q <= 1'b0;
+      end else begin
+        req_q <= drain_req_i[p];
+      end
+    end
+
+    // ------------------------------------------------------------------------
     // Epoch flip
     // ------------------------------------------------------------------------
     // A drain flips only once the other epoch's count has emptied. That
     // count holds stores only after an abandoned drain, and no handshake
     // joins it while the flip waits, so the wait is bounded.
-    assign rise             = drain_req_i[p] && !req_seen_q;
-    assign open             = drain_req_i[p] && (rise || pending_q);
+    assign rise             = req_q && !req_seen_q;
+    assign open             = req_q && (rise || pending_q);
     assign flip             = open && (count_q[!epoch_q] == '0);
     assign drain_epoch_o[p] = epoch_q ^ flip;
     assign awaited          = !drain_epoch_o[p];
@@ -101,7 +116,7 @@ module sau_l2_drain
     logic waiting;
     logic drained;
 
-    assign waiting = drain_req_i[p] && (flip || waiting_q);
+    assign waiting = req_q && (flip || waiting_q);
     assign drained = (count_d[awaited] == '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -111,22 +126,27 @@ module sau_l2_drain
         count_q    <= '0;
         pending_q  <= 1'b0;
         waiting_q  <= 1'b0;
-        ack_q      <= 1'b0;
       end else begin
-        req_seen_q <= drain_req_i[p];
+        req_seen_q <= req_q;
         epoch_q    <= drain_epoch_o[p];
         for (int unsigned e = 0; e < 2; e++) begin
           count_q[e] <= StoreW'(count_d[e]);
         end
         pending_q <= open && !flip;
         waiting_q <= waiting && !drained;
-        ack_q     <= waiting && drained;
       end
     end
 
-    // A request that falls in the acknowledgment cycle abandons the drain
-    // instead.
-    assign drain_ack_o[p] = ack_q && drain_req_i[p];
+    // No asynchronous clear here, because the synchronization unit samples
+    // the acknowledgment in several registers and it must change only at
+    // clock edges, also when rst_ni falls between them. Its input is low
+    // while the reset holds req_q clear, so it clears at the first edge in
+    // reset.
+    always_ff @(posedge clk_i) begin
+      ack_q <= waiting && drained;
+    end
+
+    assign drain_ack_o[p] = ack_q;
   end
 
   // ==========================================================================
@@ -139,28 +159,35 @@ module sau_l2_drain
   default disable iff (!rst_ni);
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_props
+    logic request;
+    logic request_seen_q;
     logic open_q;
     logic flipped_q;
     logic awaited_q;
     logic epoch_seen_q;
+    logic port_rise;
     logic flips;
     logic unflipped;
     logic other_empty;
 
-    // Drain state rebuilt from the ports alone
+    // Drain state rebuilt from the ports and the registered request
+    assign request     = g_port[p].req_q;
+    assign port_rise   = drain_req_i[p] && !request;
     assign flips       = drain_epoch_o[p] != epoch_seen_q;
-    assign unflipped   = drain_req_i[p] && (g_port[p].rise || open_q) && !flipped_q;
+    assign unflipped   = request && (g_port[p].rise || open_q) && !flipped_q;
     assign other_empty = g_port[p].count_q[!epoch_seen_q] == '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        open_q       <= 1'b0;
-        flipped_q    <= 1'b0;
-        awaited_q    <= 1'b0;
-        epoch_seen_q <= 1'b0;
+        request_seen_q <= 1'b0;
+        open_q         <= 1'b0;
+        flipped_q      <= 1'b0;
+        awaited_q      <= 1'b0;
+        epoch_seen_q   <= 1'b0;
       end else begin
-        epoch_seen_q <= drain_epoch_o[p];
-        if (!drain_req_i[p] || drain_ack_o[p]) begin
+        request_seen_q <= request;
+        epoch_seen_q   <= drain_epoch_o[p];
+        if (!request || drain_ack_o[p]) begin
           open_q    <= 1'b0;
           flipped_q <= 1'b0;
         end else begin
@@ -175,8 +202,8 @@ module sau_l2_drain
       end
     end
 
-    assert property (drain_ack_o[p] |-> drain_req_i[p])
-    else $error("port %0d drain acknowledged while the request is low", p);
+    assert property (drain_ack_o[p] |-> request_seen_q)
+    else $error("port %0d drain acknowledged with the registered request low a cycle before", p);
 
     assert property (drain_ack_o[p] |-> open_q && flipped_q)
     else $error("port %0d drain acknowledged without an open flipped drain", p);
@@ -191,15 +218,16 @@ module sau_l2_drain
     else $error("port %0d drain epoch not flipped with the other epoch empty", p);
 
     // Once flipped, the drain is acknowledged in the first cycle after the
-    // old epoch's count is zero at the end of a cycle.
-    assert property (open_q && flipped_q && drain_req_i[p] && g_port[p].count_q[awaited_q] == '0
-        |-> drain_ack_o[p])
+    // old epoch's count is zero at the end of a cycle. The request may
+    // already be low in that cycle.
+    assert property (open_q && flipped_q && g_port[p].count_q[awaited_q] == '0 |-> drain_ack_o[p])
     else $error("port %0d drain not acknowledged with its old epoch empty", p);
 
-    // With nothing outstanding a drain is acknowledged in the cycle after its rise.
-    assert property (g_port[p].rise && other_empty
-        && g_port[p].count_d[epoch_seen_q] == '0 ##1 drain_req_i[p] |-> drain_ack_o[p])
-    else $error("port %0d drain with nothing outstanding not acknowledged at once", p);
+    // With nothing outstanding a drain is acknowledged two cycles after its
+    // rise, whatever the request does after the rise.
+    assert property (port_rise ##1 other_empty && g_port[p].count_d[epoch_seen_q] == '0
+        |=> drain_ack_o[p])
+    else $error("port %0d drain with nothing outstanding not acknowledged at rise + 2", p);
 
     for (genvar e = 0; e < 2; e++) begin : g_epoch
       assert property (32'(g_port[p].count_q[e]) + 32'(store_hs_i[p] && drain_epoch_o[p] == e)
