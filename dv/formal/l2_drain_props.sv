@@ -26,9 +26,9 @@ module sau_l2_drain_props
   // Stores outstanding per port and epoch
   // ==========================================================================
   // Each count is kept three times: every store of the epoch, those handed
-  // over before the port's latest rise, and those handed over before its
-  // latest flip. A store that leaves is taken from the later ones first, so
-  // the early counts are upper bounds.
+  // over no later than the port's latest rise, and those handed over before
+  // its latest flip. A store that leaves is taken from the later ones first,
+  // so the early counts are upper bounds.
   localparam int unsigned CountW = 8;
 
   typedef logic [CountW-1:0] count_t;
@@ -42,6 +42,8 @@ module sau_l2_drain_props
   count_t [NumPorts-1:0][1:0] leave;
   count_t [NumPorts-1:0][1:0] total_d;
   logic   [NumPorts-1:0]      seen_q;
+  logic   [NumPorts-1:0]      held_q;
+  logic                       running_q;
   logic   [NumPorts-1:0]      rise;
   logic   [NumPorts-1:0]      leave_ok;
 
@@ -70,15 +72,19 @@ module sau_l2_drain_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q       <= '0;
+      held_q       <= '0;
+      running_q    <= 1'b0;
       total_q      <= '0;
       early_q      <= '0;
       flip_early_q <= '0;
       epoch_q      <= '0;
       flipped_q    <= '0;
     end else begin
-      seen_q  <= drain_req_i;
-      total_q <= total_d;
-      epoch_q <= drain_epoch_i;
+      seen_q    <= drain_req_i;
+      held_q    <= seen_q;
+      running_q <= 1'b1;
+      total_q   <= total_d;
+      epoch_q   <= drain_epoch_i;
       for (int unsigned port = 0; port < NumPorts; port++) begin
         if (flip[port]) begin
           flipped_q[port] <= 1'b1;
@@ -87,7 +93,7 @@ module sau_l2_drain_props
         end
         for (int unsigned epoch = 0; epoch < 2; epoch++) begin
           if (rise[port]) begin
-            early_q[port][epoch] <= total_q[port][epoch] - leave[port][epoch];
+            early_q[port][epoch] <= total_d[port][epoch];
           end else if (early_q[port][epoch] > total_q[port][epoch] - leave[port][epoch]) begin
             early_q[port][epoch] <= total_q[port][epoch] - leave[port][epoch];
           end
@@ -104,12 +110,18 @@ module sau_l2_drain_props
   // ==========================================================================
   // Properties
   // ==========================================================================
+  // The acknowledgment of cycle c is decided from the request of c - 2, so
+  // it needs the request high from the rise through that cycle.
   logic drain_empty;
   logic drain_flip;
+  logic drain_held;
+  logic drain_reset;
 
   always_comb begin
     drain_empty = 1'b1;
     drain_flip  = 1'b1;
+    drain_held  = 1'b1;
+    drain_reset = 1'b1;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       if (drain_ack_i[port] && ((early_q[port][0] != '0) || (early_q[port][1] != '0))) begin
         drain_empty = 1'b0;
@@ -117,6 +129,12 @@ module sau_l2_drain_props
       if (drain_ack_i[port] && (!flipped_q[port] || (flip_early_q[port][0] != '0) ||
                                 (flip_early_q[port][1] != '0))) begin
         drain_flip = 1'b0;
+      end
+      if (drain_ack_i[port] && !held_q[port]) begin
+        drain_held = 1'b0;
+      end
+      if (drain_ack_i[port] && !running_q) begin
+        drain_reset = 1'b0;
       end
     end
   end
@@ -126,21 +144,32 @@ module sau_l2_drain_props
     if (rst_ni) begin
       drain_empty_a : assert (drain_empty);
       drain_flip_a : assert (drain_flip);
+      drain_held_a : assert (drain_held);
+      drain_reset_a : assert (drain_reset);
     end
   end
 
 `ifdef L2_COVER
   // Port 0 abandons a drain with stores left, raises it again and hands
-  // over a store in every cycle from that rise to the acknowledgment
+  // over a store in every cycle from that rise to the acknowledgment. A
+  // drain is abandoned when its request falls in c - 1 and it has no
+  // acknowledgment by the end of c.
+  logic acked_q;
   logic abandoned_q;
   logic streaming_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      acked_q     <= 1'b0;
       abandoned_q <= 1'b0;
       streaming_q <= 1'b0;
     end else begin
-      if (seen_q[0] && !drain_req_i[0] && (total_q[0] != '0)) begin
+      if (rise[0]) begin
+        acked_q <= 1'b0;
+      end else if (drain_ack_i[0]) begin
+        acked_q <= 1'b1;
+      end
+      if (held_q[0] && !seen_q[0] && !acked_q && !drain_ack_i[0] && (total_q[0] != '0)) begin
         abandoned_q <= 1'b1;
       end
       if (rise[0]) begin
@@ -165,11 +194,19 @@ module sau_l2_drain_props
 
   drain_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_empty)
-  else $error("drain acknowledged with a store handed over before its rise outstanding");
+  else $error("drain acknowledged with a store handed over up to its rise outstanding");
 
   drain_flip_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_flip)
   else $error("drain acknowledged without a flip, or with a store from before it outstanding");
+
+  drain_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_held)
+  else $error("drain acknowledged with the request low two cycles before");
+
+  drain_reset_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_reset)
+  else $error("drain acknowledged in the first cycle after the block reset");
 `endif
 
 endmodule
