@@ -176,9 +176,9 @@ Port                     Dir    Type                         Meaning
 =======================  =====  ===========================  =================================================
 Port                     Dir    Type                         Meaning
 =======================  =====  ===========================  =================================================
-``drain_req_i``          in     ``[P]``                      drain request level
-``drain_ack_o``          out    ``[P]``                      one-cycle acknowledgment
-``drain_epoch_o``        out    ``[P]``                      epoch of a handshake in this cycle, flip included; combinational from ``drain_req_i``
+``drain_req_i``          in     ``[P]``                      drain request level, read only by the request register
+``drain_ack_o``          out    ``[P]``                      one-cycle acknowledgment, driven by a register without asynchronous clear
+``drain_epoch_o``        out    ``[P]``                      epoch of a handshake in this cycle, flip included
 ``store_hs_i``           in     ``[P]``                      store handshakes
 ``done_i``               in     ``sau_l2_done_t [B]``        request ends
 ``discard_i``            in     ``[P][2][3]``                queue discards per epoch
@@ -651,13 +651,45 @@ Offer in ``r`` from the bank of the dropped one       waits one cycle, because t
 7.3 Drain
 ---------
 
+Each port captures ``drain_req_i`` in one register, which the block reset
+clears asynchronously, and every drain rule reads that copy. A request that
+falls between clock edges is therefore seen by all rules from the same
+cycle, and no other register and no output sees ``drain_req_i``. The drain
+logic of cycle ``c`` sees the request of ``c − 1``. For a request that rises
+in ``t`` it sees the rise in ``t + 1``, which is also the earliest flip, and
+the acknowledgment is high no earlier than ``t + 2``.
+
 Each port keeps its current epoch, a count per epoch and the state of its
 drain. A drain that has risen but not flipped waits on the registered count
 of the other epoch, so the flip never depends on a request ending in the
 same cycle. ``drain_epoch_o`` is the current epoch, inverted in the flip
-cycle, and therefore depends on ``drain_req_i`` of the same cycle. The
-awaited count is the one ``drain_epoch_o`` does not name, and the
-acknowledgment is registered from its next value.
+cycle, and is formed from registers only. The awaited count is the one
+``drain_epoch_o`` does not name, and the acknowledgment is registered from
+its next value while the registered request is high.
+
+The acknowledgment register is the one register of the unit without an
+asynchronous clear. The synchronization unit samples ``drain_ack_i`` in
+several registers, so ``drain_ack_o`` must change only at clock edges, also
+when ``rst_ni`` falls between them. While ``rst_ni`` is low the cleared
+request register holds the input of the acknowledgment register low, and
+the register clears at the first clock edge in reset.
+
+Each port has the registers below.
+
+==============  ======  =========================  ==========================================================
+Register        Bits    Reset                      Contents
+==============  ======  =========================  ==========================================================
+``req_q``       1       asynchronous               ``drain_req_i`` of the cycle before
+``req_seen_q``  1       asynchronous               ``req_q`` of the cycle before, for the rise
+``epoch_q``     1       asynchronous               current epoch
+``count_q``     2 × 4   asynchronous               stores outstanding per epoch
+``pending_q``   1       asynchronous               a risen drain has not flipped
+``waiting_q``   1       asynchronous               a flipped drain waits for its old epoch
+``ack_q``       1       first clock edge in reset  drives ``drain_ack_o``
+==============  ======  =========================  ==========================================================
+
+The count width is that of the full configuration, where a port holds at
+most ``port_queue_depth + out_queue_beats`` (12) stores.
 
 The drain unit makes the choices below where the specification leaves the
 outcome open.
@@ -665,7 +697,6 @@ outcome open.
 ====================================================  ==============================================================
 Case                                                  Outcome
 ====================================================  ==============================================================
-``drain_req_i`` already high when ``rst_ni`` rises    a rise in the first cycle, acknowledged in the second
-Request falls in its acknowledgment cycle             no acknowledgment, and the drain is abandoned
+``drain_req_i`` already high when ``rst_ni`` rises    a rise in the first cycle, acknowledged in the third
 Drain abandoned after its flip                        the epoch stays flipped
 ====================================================  ==============================================================
