@@ -645,7 +645,8 @@ for ``s`` is still sent.
 ---------------
 
 ``rst_ni`` is asserted asynchronously and released synchronously to
-``clk_i``. It clears all control state: port queues, lock and waiter
+``clk_i``, and it stays low across at least one rising edge of ``clk_i``,
+at which the time base is cleared. It clears all control state: port queues, lock and waiter
 tables, release queues, drain requests, arbitration pointers, doorbell
 pending, armed and enable bits, the time base (at the first clock edge with
 ``rst_ni`` low, section 2.1), the fairness monitor and the registers. The memory and the doorbell compare values are not reset, and a

@@ -710,7 +710,9 @@ its response code. Every error adds one to ``ERR_COUNT``.
 11.1 Block reset
 ----------------
 
-The block reset clears all control state. Every line is invalid afterwards,
+The block reset clears all control state. ``rst_ni`` must stay low across
+at least one rising edge of ``clk_i``, because ``drain_ack_o`` clears at
+that edge (section 2). Every line is invalid afterwards,
 so dirty data are lost. The AXI interconnect is reset with the block. No
 port accepts a request while ``rst_ni`` is low, and ``req_ready_o`` rises in
 the second cycle after ``rst_ni`` rises.

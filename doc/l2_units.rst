@@ -514,7 +514,7 @@ can rely on, and each is checked in every test.
 ==================================================  ====================================================================
 Case                                                Reading checked
 ==================================================  ====================================================================
-Drain request falls in the acknowledgment cycle     an acknowledgment while the request is low, and a failure
+Drain request low while an acknowledgment comes     allowed in the first two cycles in which the request is low, and only as the drain's first acknowledgment
 Store leaving its drain count                       no later than the cycle before its first beat is on ``rsp_o``, and no earlier than its handshake + 6 or the cycle in which the beat 8 places ahead of it was taken, whichever is later
 Store discarded by a port reset                     leaves its count no earlier than its handshake + 6 or the reset's first cycle, whichever is earlier, and has no later bound
 Drain raised after an abandoned one                 acknowledged no later than the cycle after both the abandoned epoch's last store and every store handed over before the resulting flip have left their counts
