@@ -12,8 +12,8 @@ set clock_period 2222
 # Insertion delay of the clock tree, rising edge, from the clock tree report
 # of the last dispatcher layout (make pnr-dispatch): the longest at WC for
 # the late side and the shortest at BC for the early side
-set insertion_late  422
-set insertion_early 215
+set insertion_late  326
+set insertion_early 172
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 

@@ -12,8 +12,8 @@ set clock_period 2222
 # Insertion delay of the clock tree, rising edge, from the clock tree report
 # of the last layout-size layout (make pnr): the longest at WC for the late
 # side and the shortest at BC for the early side
-set insertion_late  246
-set insertion_early 123
+set insertion_late  203
+set insertion_early 105
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
