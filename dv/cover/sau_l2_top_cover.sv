@@ -58,6 +58,8 @@ module sau_l2_top_cover
   logic [Ports-1:0] in_reset_q;
   logic [Ports-1:0] drain_req_q;
   logic [Ports-1:0] drain_waiting;
+  logic [Ports-1:0] drain_judged;
+  logic [Ports-1:0] drain_falling;
   logic [Ports-1:0] drain_had_stores;
   logic [Ports-1:0] drain_abandoned;
   logic [Ports-1:0] queue_full_q;
@@ -72,6 +74,8 @@ module sau_l2_top_cover
       in_reset_q       = '0;
       drain_req_q      = '0;
       drain_waiting    = '0;
+      drain_judged     = '0;
+      drain_falling    = '0;
       drain_had_stores = '0;
       drain_abandoned  = '0;
       queue_full_q     = '0;
@@ -106,26 +110,50 @@ module sau_l2_top_cover
     in_reset_q = in_reset_i;
   endtask
 
-  // A drain is judged by the stores counted at the end of the cycle before
-  // its rise, which are the ones it waits for.
+  // A drain is judged by the stores counted at the end of its rise cycle,
+  // which are the ones it waits for. The count of that cycle is read in the
+  // cycle after, before it moves on. The L2 registers the request, so a drain
+  // can still be acknowledged in the first two cycles of a low request, and
+  // it is abandoned only once both have passed.
   task automatic sample_drains();
     for (int p = 0; p < Ports; p++) begin
-      if (drain_req_i[p] && !drain_req_q[p]) begin
-        drain_waiting[p]    = 1'b1;
-        drain_had_stores[p] = stores[p] > 0;
+      bit ack = drain_ack_i[p];
+      if (drain_falling[p]) begin
+        if (ack) begin
+          acknowledged(p, 1'b1);
+        end else begin
+          top_cov.l2_drain_cg.sample(L2_DRAIN_ABANDONED);
+          drain_abandoned[p] = 1'b1;
+        end
+        drain_falling[p] = 1'b0;
+        ack              = 1'b0;
       end
-      if (drain_waiting[p] && drain_ack_i[p]) begin
-        top_cov.l2_drain_cg.sample(drain_had_stores[p] ? L2_DRAIN_STORES : L2_DRAIN_NO_STORES);
-        if (drain_abandoned[p]) top_cov.l2_drain_cg.sample(L2_DRAIN_AFTER_ABANDON);
-        drain_waiting[p]   = 1'b0;
-        drain_abandoned[p] = 1'b0;
-      end else if (drain_waiting[p] && !drain_req_i[p]) begin
-        top_cov.l2_drain_cg.sample(L2_DRAIN_ABANDONED);
-        drain_waiting[p]   = 1'b0;
-        drain_abandoned[p] = 1'b1;
+      if (drain_waiting[p] && !drain_judged[p]) begin
+        drain_had_stores[p] = stores[p] > 0;
+        drain_judged[p]     = 1'b1;
+      end
+      if (drain_waiting[p] && drain_judged[p]) begin
+        if (ack) begin
+          acknowledged(p, !drain_req_i[p]);
+          drain_waiting[p] = 1'b0;
+        end else if (!drain_req_i[p]) begin
+          drain_falling[p] = 1'b1;
+          drain_waiting[p] = 1'b0;
+        end
+      end
+      if (drain_req_i[p] && !drain_req_q[p]) begin
+        drain_waiting[p] = 1'b1;
+        drain_judged[p]  = 1'b0;
       end
     end
     drain_req_q = drain_req_i;
+  endtask
+
+  task automatic acknowledged(int p, bit request_low);
+    top_cov.l2_drain_cg.sample(drain_had_stores[p] ? L2_DRAIN_STORES : L2_DRAIN_NO_STORES);
+    if (drain_abandoned[p]) top_cov.l2_drain_cg.sample(L2_DRAIN_AFTER_ABANDON);
+    if (request_low) top_cov.l2_drain_cg.sample(L2_DRAIN_AFTER_FALL);
+    drain_abandoned[p] = 1'b0;
   endtask
 
   // Responses enter their output queue at the end of the data-out cycle

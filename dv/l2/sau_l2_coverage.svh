@@ -90,7 +90,8 @@ typedef enum int {
   L2_DRAIN_NO_STORES,
   L2_DRAIN_STORES,
   L2_DRAIN_ABANDONED,
-  L2_DRAIN_AFTER_ABANDON
+  L2_DRAIN_AFTER_ABANDON,
+  L2_DRAIN_AFTER_FALL
 } l2_drain_e;
 
 function automatic l2_access_e l2_access_of(logic [4:0] op, logic size64);
@@ -226,6 +227,7 @@ class l2_top_coverage;
       bins stores = {L2_DRAIN_STORES};
       bins abandoned = {L2_DRAIN_ABANDONED};
       bins after_abandon = {L2_DRAIN_AFTER_ABANDON};
+      bins after_fall = {L2_DRAIN_AFTER_FALL};
     }
   endgroup
 

@@ -38,6 +38,10 @@ class l2_env;
 
   longint              cycle      = -1;
   longint              max_cycles = 100000;
+  realtime             last_edge  = -1;
+  realtime             period;
+  realtime             fall_time  [NumPorts];
+  bit                  fall_due   [NumPorts];
   bit                  finished;
   bit                  trace;
   event                cycle_done;
@@ -212,6 +216,9 @@ class l2_env;
 
     cycle++;
     sh.cycle    = cycle;
+    check_falls(s);
+    if (last_edge >= 0) period = $realtime - last_edge;
+    last_edge   = $realtime;
     model.now   = cycle;
     if (trace) print_trace(s, a);
 
@@ -258,6 +265,7 @@ class l2_env;
     vif.cb.pwdata    <= apb.pwdata;
     vif.cb.pstrb     <= 4'hf;
     vif.cb.pprot     <= 3'($urandom());
+    foreach (drains[p]) if (drains[p].fall_between) drop_between_edges(p);
 
     ->cycle_done;
 
@@ -274,6 +282,32 @@ class l2_env;
       $finish;
     end
   endtask
+
+  // The L2 captures the drain request in one register before any use, so
+  // the request may fall part way through a cycle. It falls at 40 % of the
+  // period, well clear of the drive point and of the next edge.
+  task drop_between_edges(int unsigned port);
+    realtime offset = period * 0.4;
+    fall_due[port] = 1;
+    fork
+      begin
+        #(offset);
+        vif.drain_req[port] = 1'b0;
+        fall_time[port] = $realtime;
+      end
+    join_none
+  endtask
+
+  // Each such fall must lie between the two edges of its cycle
+  function void check_falls(l2_port_sample_t s);
+    foreach (fall_due[p]) begin
+      if (!fall_due[p]) continue;
+      sh.check(s.drain_req[p] === 1'b0 && fall_time[p] > last_edge && fall_time[p] < $realtime,
+               $sformatf("port %0d: drain request at the edge %b, dropped at %0t, not between %0t and %0t", p,
+                         s.drain_req[p], fall_time[p], last_edge, $realtime));
+      fall_due[p] = 0;
+    end
+  endfunction
 
   function void enter_block_reset();
     foreach (ports[p]) ports[p].block_reset();
@@ -368,6 +402,7 @@ class l2_env;
     longint unsigned invalidations = 0;
     longint unsigned dropped = 0;
     longint unsigned acks = 0;
+    longint unsigned low_acks = 0;
     longint unsigned abandons = 0;
     longint unsigned bounded = 0;
     foreach (drains[p]) begin
@@ -382,6 +417,7 @@ class l2_env;
       invalidations += ports[p].invalidations;
       dropped += ports[p].dropped_fills;
       acks += drains[p].acks;
+      low_acks += drains[p].low_acks;
       abandons += drains[p].abandons;
     end
     $display("cycle %0d: %0d requests, %0d answered, %0d L1 fills, %0d L1 hits checked, %0d invalidations",
@@ -389,7 +425,8 @@ class l2_env;
     $display("L1: %0d fills dropped after a write to the pending line", dropped);
     $display("memory port: %0d reads, %0d writes, %0d bus errors", axi.ar_count.sum(), axi.aw_count.sum(),
              axi.error_count);
-    $display("drains: %0d acknowledged, %0d abandoned, %0d flip bounds checked", acks, abandons, bounded);
+    $display("drains: %0d acknowledged (%0d after the request fell), %0d abandoned, %0d flip bounds checked", acks,
+             low_acks, abandons, bounded);
     $display("model: %0d values checked, %0d bytes, %0d atomics chained", model.checked_reads,
              model.checked_bytes, model.chained_atomics);
     sb.report();

@@ -84,6 +84,8 @@ class l2_item;
   longint          done_cycle    = -1;
   longint          discard_cycle = -1;
   longint          entry_floor   = -1;
+  longint          leave_by      = Never;
+  longint          leave_by_rise = -1;
   longint          beat_index;
   int unsigned     beats_seen;
   line_data_t      rdata;

@@ -26,6 +26,13 @@ package sau_l2_model_pkg;
   localparam int unsigned ArAfterDecide = 2;
   localparam int unsigned ArIssueLimit  = 3;
 
+  // Drain: the request is registered, so the flip comes one cycle after the
+  // rise, an idle port acknowledges two cycles after it, and an
+  // acknowledgment may still come in the first two low cycles
+  localparam int          DrainFlipDelay = 1;
+  localparam int          DrainIdleAck   = 2;
+  localparam int          DrainLowAcks   = 2;
+
   localparam longint Never = 64'sh3fff_ffff_ffff_ffff;
   localparam longint Past  = -1000;
 

@@ -261,7 +261,28 @@ class l2_test_drain_idle extends l2_test;
     env.drains[port].raise_request = 1;
     env.wait_cycles(2);
     while (env.drains[port].waiting) @(env.cycle_done);
-    measure($sformatf("port %0d drain latency, nothing outstanding", port), env.drains[port].last_latency, 1);
+    measure($sformatf("port %0d drain acknowledgment cycles after the rise, nothing outstanding", port),
+            env.drains[port].last_latency, DrainIdleAck);
+    env.wait_cycles(2);
+  endtask
+
+  // The request is registered, so one that is high in its rise cycle alone
+  // is still acknowledged, in its second low cycle
+  task pulse(int port);
+    l2_drain       drain = env.drains[port];
+    l2_drain_round round;
+    drain.raise_request = 1;
+    @(env.cycle_done);
+    drain.drop_request = 1;
+    env.wait_cycles(1 + DrainIdleAck + DrainLowAcks);
+    round = drain.ended;
+    check(round != null && round.fall == round.rise + 1,
+          $sformatf("port %0d: drain request not held for its rise cycle alone", port));
+    if (round == null) return;
+    check(round.acked_low, $sformatf("port %0d: drain request high in %0d alone not acknowledged", port, round.rise));
+    if (round.acked_low)
+      measure($sformatf("port %0d drain acknowledgment cycles after the rise, request high one cycle", port),
+              round.finish - round.rise, DrainIdleAck);
     env.wait_cycles(2);
   endtask
 
@@ -269,6 +290,7 @@ class l2_test_drain_idle extends l2_test;
     line_t  line = line_at(2, 5, 1);
     l2_item item;
     for (int p = 0; p < NumPorts; p++) drain(p);
+    for (int p = 0; p < NumPorts; p += 3) pulse(p);
 
     // After stores that have been answered
     item = send(16, L2_WRITE, line_address(line), 0, '1, random_data());
@@ -285,7 +307,8 @@ class l2_test_drain_idle extends l2_test;
     env.wait_cycles(2);
     foreach (env.drains[p]) begin
       while (env.drains[p].waiting) @(env.cycle_done);
-      measure($sformatf("port %0d drain latency, all ports together", p), env.drains[p].last_latency, 1);
+      measure($sformatf("port %0d drain acknowledgment cycles after the rise, all ports together", p),
+              env.drains[p].last_latency, DrainIdleAck);
     end
   endtask
 

@@ -222,8 +222,8 @@ class l2_test_drain_abandoned_stream extends l2_test;
     env.wait_cycles($urandom_range(3, 12));
     abandon("second");
     env.drains[port].bound_flips(env.drains[port].chain);
-    check(round.flip_hi <= round.finish - 1,
-          $sformatf("port %0d: second drain abandoned in %0d without a sure flip (bound %0d)", port, round.finish,
+    check(round.flip_hi <= round.fall,
+          $sformatf("port %0d: second drain abandoned in %0d without a sure flip (bound %0d)", port, round.fall,
                     round.flip_hi));
     env.wait_cycles($urandom_range(2, 20));
     raise();
@@ -249,6 +249,211 @@ class l2_test_drain_abandoned_stream extends l2_test;
     twice();
     after_flip();
     once();
+  endtask
+
+endclass
+
+// ============================================================================
+// Drain request falling between clock edges
+// ============================================================================
+// The request falls part way through its rise cycle or the cycle after,
+// while the port hands over a WRITE in one or both of them. The drains that
+// follow must wait for every earlier store of the port and meet their bound.
+class l2_test_drain_fall_between_edges extends l2_test;
+
+  int unsigned ports    [$];
+  line_t       resident [$];
+  int unsigned next_tag = 90;
+  int unsigned limit    = 1000;
+  int unsigned placed   [2][3];
+  int unsigned low_acks;
+  int unsigned abandoned;
+
+  function new(l2_env env);
+    super.new(env);
+  endfunction
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  // Cycles named from the rise: t (0), t + 1 (1) or both (2)
+  function string cycle_name(int unsigned which);
+    if (which == 0) return "t";
+    if (which == 1) return "t + 1";
+    return "t and t + 1";
+  endfunction
+
+  function l2_item resident_write(int unsigned port, bit empty_mask = 0);
+    line_t       line = resident[$urandom_range(resident.size() - 1)];
+    logic [15:0] mask = empty_mask ? 16'h0000 : 16'($urandom_range(16'hffff, 1));
+    return send(port, L2_WRITE, line_address(line) | 32'({$urandom_range(3), 4'd0}), 0, mask, random_data());
+  endfunction
+
+  // A store miss on a fresh line, its fill held at the memory port
+  task held_store(int unsigned port, output l2_item item, output line_t line);
+    int waited = 0;
+    line = line_at(port % NumBanks, 44 + next_tag % 8, next_tag);
+    next_tag++;
+    env.axi.hold_line[line] = 1;
+    if ($urandom_range(1)) item = send(port, L2_WRITE, line_address(line), 0, '1, random_data());
+    else item = send(port, L2_FETCH_ADD, line_address(line) + 32'h8, 1, '1, {64'd0, 64'd1});
+    while (!env.axi.read_open(line) && waited < limit) begin
+      @(env.cycle_done);
+      waited++;
+    end
+    check(item.hs >= 0 && env.axi.read_open(line),
+          $sformatf("port %0d: %s not handed over or its fill not read", port, item.image()));
+  endtask
+
+  task wait_ack(int unsigned port, string what);
+    int waited = 0;
+    while (env.drains[port].waiting && waited < limit) begin
+      @(env.cycle_done);
+      waited++;
+    end
+    check(!env.drains[port].waiting,
+          $sformatf("port %0d: %s: drain not acknowledged within %0d cycles", port, what, limit));
+  endtask
+
+  // ==========================================================================
+  // One case
+  // ==========================================================================
+  task one_case(int unsigned port, bit fall_at_flip, int unsigned stores_at, bit earlier);
+    l2_drain       drain      = env.drains[port];
+    bit            reset_port = earlier && $urandom_range(2) == 0;
+    l2_item        held;
+    line_t         held_line;
+    l2_item        at_rise;
+    l2_item        at_flip;
+    l2_item        probe[$];
+    l2_drain_round round;
+    l2_drain_round next[$];
+    longint        rise;
+    string         what;
+
+    what = $sformatf("port %0d, fall in %s, WRITE in %s, ", port, cycle_name(fall_at_flip), cycle_name(stores_at));
+    if (!earlier) what = {what, "nothing outstanding"};
+    else if (reset_port) what = {what, "held store discarded by a port reset"};
+    else what = {what, "held store"};
+    if (earlier) held_store(port, held, held_line);
+
+    // Rise in t with the WRITEs and the fall
+    @(env.cycle_done);
+    rise                = sh.cycle + 2;
+    drain.raise_request = 1;
+    drain.drop_between  = !fall_at_flip;
+    if (stores_at != 1) at_rise = resident_write(port);
+    @(env.cycle_done);
+    drain.drop_between = fall_at_flip;
+    if (stores_at != 0) at_flip = resident_write(port);
+    env.wait_cycles(DrainLowAcks + 2);
+
+    round = drain.ended;
+    if (round == null || round.rise != rise || round.fall != rise + fall_at_flip || !round.fall_late) begin
+      check(0, $sformatf("%s: drain request not raised in %0d and dropped between edges as planned", what, rise));
+      return;
+    end
+    if ((at_rise == null || at_rise.hs == rise) && (at_flip == null || at_flip.hs == rise + 1))
+      placed[fall_at_flip][stores_at]++;
+    else
+      $display("%s: WRITE handshakes in %0d and %0d, not in %0d and %0d", what, at_rise != null ? at_rise.hs : -1,
+               at_flip != null ? at_flip.hs : -1, rise, rise + 1);
+    if (round.acked) begin
+      low_acks++;
+      $display("case: %s: acknowledged in t + %0d, after the fall", what, round.finish - rise);
+    end else begin
+      abandoned++;
+      $display("case: %s: abandoned", what);
+    end
+
+    // The next drains, each behind a store or an error answer or neither
+    for (int n = 0; n < 2; n++) begin
+      string step = $sformatf("%s, drain %0d after the fall", what, n + 1);
+      if (n > 0 || $urandom_range(1)) env.wait_cycles($urandom_range(1, 6));
+      case ($urandom_range(2))
+        0: void'(resident_write(port));
+        1: void'(resident_write(port, 1));
+        default: ;
+      endcase
+      drain.raise_request = 1;
+      env.wait_cycles(2);
+      check(drain.waiting, $sformatf("%s: drain request not raised", step));
+      if (held != null && env.axi.hold_line.exists(held_line)) begin
+        env.wait_cycles($urandom_range(5, 20));
+        check(drain.waiting, $sformatf("%s: acknowledged while %s, handed over before its rise, was held", step,
+                                       held.image()));
+        if (reset_port) begin
+          env.port_reset_left[port] = 2;
+          env.port_resets++;
+        end
+        env.axi.hold_line.delete(held_line);
+      end
+      wait_ack(port, step);
+      if (drain.last_round != null && drain.last_round.acked && !drain.last_round.acked_low)
+        next.push_back(drain.last_round);
+    end
+
+    // The port still takes and answers requests
+    probe.push_back(send(port, L2_READ, line_address(resident[0]), 0, '1));
+    probe.push_back(resident_write(port));
+    foreach (probe[i]) wait_item(probe[i], limit);
+
+    // Acknowledgments against their bounds, once every store has settled
+    quiesce(limit);
+    drain.settle(0);
+    foreach (next[i]) begin
+      longint due = drain.deadline(next[i]);
+      if (due >= Never)
+        $display("measure: %s, drain %0d acknowledged %0d cycles after its rise, no bound (a store discarded)", what,
+                 i + 1, next[i].finish - next[i].rise);
+      else
+        $display("measure: %s, drain %0d acknowledged %0d cycles after its rise, bound %0d, flip %0d to %0d", what,
+                 i + 1, next[i].finish - next[i].rise, due - next[i].rise, next[i].flip_lo - next[i].rise,
+                 next[i].flip_hi - next[i].rise);
+      check(next[i].finish <= due, $sformatf("%s: drain %0d acknowledged in %0d, after its bound %0d", what, i + 1,
+                                             next[i].finish, due));
+    end
+  endtask
+
+  task body();
+    int unsigned pick[$] = '{0, 5, 11, 15, 16, 17, 18, 19};
+    int unsigned count = 3;
+    int unsigned port;
+    void'($value$plusargs("WATCHDOG=%d", limit));
+    void'($value$plusargs("PORTS=%d", count));
+    if ($value$plusargs("PORT=%d", port)) begin
+      ports.push_back(port);
+    end else begin
+      for (int i = pick.size() - 1; i > 0; i--) begin
+        int unsigned j = $urandom_range(i);
+        int unsigned swap = pick[i];
+        pick[i] = pick[j];
+        pick[j] = swap;
+      end
+      for (int i = 0; i < count && i < pick.size(); i++) ports.push_back(pick[i]);
+    end
+    for (int i = 0; i < 8; i++) resident.push_back(line_at(i % 4, 62, 1 + i));
+    warm(resident);
+
+    // Every fall, store and earlier-store case on each port, in random order
+    foreach (ports[i]) begin
+      int unsigned cases[$];
+      for (int c = 0; c < 12; c++) cases.push_back(c);
+      for (int c = cases.size() - 1; c > 0; c--) begin
+        int unsigned j = $urandom_range(c);
+        int unsigned swap = cases[c];
+        cases[c] = cases[j];
+        cases[j] = swap;
+      end
+      foreach (cases[k]) one_case(ports[i], cases[k] / 6, (cases[k] / 2) % 3, cases[k] % 2);
+    end
+
+    $display("measure: %0d drain requests dropped between edges, %0d acknowledged after the fall, %0d abandoned",
+             low_acks + abandoned, low_acks, abandoned);
+    for (int f = 0; f < 2; f++)
+      for (int m = 0; m < 3; m++)
+        check(placed[f][m] > 0, $sformatf("no case with the fall in %s and the WRITE in %s placed as planned",
+                                          cycle_name(f), cycle_name(m)));
   endtask
 
 endclass

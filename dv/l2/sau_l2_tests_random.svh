@@ -215,85 +215,87 @@ endclass
 // Test by name
 // ============================================================================
 function automatic l2_test create_test(string name, l2_env env);
-  l2_test_smoke                   smoke;
-  l2_test_atomics                 atomics;
-  l2_test_line_beats              line_beats;
-  l2_test_same_word               same_word;
-  l2_test_throughput              throughput;
-  l2_test_drain_idle              drain_idle;
-  l2_test_miss_timing             miss_timing;
-  l2_test_evict_sharers           evict_sharers;
-  l2_test_ways_reserved           ways_reserved;
-  l2_test_trackers_busy           trackers_busy;
-  l2_test_park_full               park_full;
-  l2_test_inv_slot                inv_slot;
-  l2_test_victim_wb_pending       victim_wb_pending;
-  l2_test_bus_errors              bus_errors;
-  l2_test_clean_flush             clean_flush;
-  l2_test_block_reset             block_reset;
-  l2_test_port_reset              port_reset;
-  l2_test_reset_parked            reset_parked;
-  l2_test_random_collide          random_collide;
-  l2_test_random                  random;
-  l2_test_random_reset            random_reset;
-  l2_test_jl1                     jl1;
-  l2_test_jl2                     jl2;
-  l2_test_jl3                     jl3;
-  l2_test_jl4                     jl4;
-  l2_test_jl5                     jl5;
-  l2_test_jl9                     jl9;
-  l2_test_regs                    regs;
-  l2_test_irq                     irq;
-  l2_test_model_pending_write     pending_write;
-  l2_test_model_late_parker       late_parker;
-  l2_test_model_park_at_end       park_at_end;
-  l2_test_model_back_to_back      back_to_back;
-  l2_test_model_read_behind_fill  read_behind_fill;
-  l2_test_model_read_behind_write read_behind_write;
-  l2_test_miss_arvalid            miss_arvalid;
-  l2_test_drain_abandoned_stream  drain_abandoned_stream;
-  l2_test_reset_epochs            reset_epochs;
-  l2_test_rr_reset_race           rr_reset_race;
+  l2_test_smoke                    smoke;
+  l2_test_atomics                  atomics;
+  l2_test_line_beats               line_beats;
+  l2_test_same_word                same_word;
+  l2_test_throughput               throughput;
+  l2_test_drain_idle               drain_idle;
+  l2_test_miss_timing              miss_timing;
+  l2_test_evict_sharers            evict_sharers;
+  l2_test_ways_reserved            ways_reserved;
+  l2_test_trackers_busy            trackers_busy;
+  l2_test_park_full                park_full;
+  l2_test_inv_slot                 inv_slot;
+  l2_test_victim_wb_pending        victim_wb_pending;
+  l2_test_bus_errors               bus_errors;
+  l2_test_clean_flush              clean_flush;
+  l2_test_block_reset              block_reset;
+  l2_test_port_reset               port_reset;
+  l2_test_reset_parked             reset_parked;
+  l2_test_random_collide           random_collide;
+  l2_test_random                   random;
+  l2_test_random_reset             random_reset;
+  l2_test_jl1                      jl1;
+  l2_test_jl2                      jl2;
+  l2_test_jl3                      jl3;
+  l2_test_jl4                      jl4;
+  l2_test_jl5                      jl5;
+  l2_test_jl9                      jl9;
+  l2_test_regs                     regs;
+  l2_test_irq                      irq;
+  l2_test_model_pending_write      pending_write;
+  l2_test_model_late_parker        late_parker;
+  l2_test_model_park_at_end        park_at_end;
+  l2_test_model_back_to_back       back_to_back;
+  l2_test_model_read_behind_fill   read_behind_fill;
+  l2_test_model_read_behind_write  read_behind_write;
+  l2_test_miss_arvalid             miss_arvalid;
+  l2_test_drain_abandoned_stream   drain_abandoned_stream;
+  l2_test_drain_fall_between_edges drain_fall_between_edges;
+  l2_test_reset_epochs             reset_epochs;
+  l2_test_rr_reset_race            rr_reset_race;
   case (name)
-    "l2_smoke":                   begin smoke = new(env); return smoke; end
-    "l2_atomics":                 begin atomics = new(env); return atomics; end
-    "l2_line_beats":              begin line_beats = new(env); return line_beats; end
-    "l2_same_word":               begin same_word = new(env); return same_word; end
-    "l2_throughput":              begin throughput = new(env); return throughput; end
-    "l2_drain_idle":              begin drain_idle = new(env); return drain_idle; end
-    "l2_miss_timing":             begin miss_timing = new(env); return miss_timing; end
-    "l2_evict_sharers":           begin evict_sharers = new(env); return evict_sharers; end
-    "l2_ways_reserved":           begin ways_reserved = new(env); return ways_reserved; end
-    "l2_trackers_busy":           begin trackers_busy = new(env); return trackers_busy; end
-    "l2_park_full":               begin park_full = new(env); return park_full; end
-    "l2_inv_slot":                begin inv_slot = new(env); return inv_slot; end
-    "l2_victim_wb_pending":       begin victim_wb_pending = new(env); return victim_wb_pending; end
-    "l2_bus_errors":              begin bus_errors = new(env); return bus_errors; end
-    "l2_clean_flush":             begin clean_flush = new(env); return clean_flush; end
-    "l2_block_reset":             begin block_reset = new(env); return block_reset; end
-    "l2_port_reset":              begin port_reset = new(env); return port_reset; end
-    "l2_reset_parked":            begin reset_parked = new(env); return reset_parked; end
-    "l2_random_collide":          begin random_collide = new(env); return random_collide; end
-    "l2_random":                  begin random = new(env); return random; end
-    "l2_random_reset":            begin random_reset = new(env); return random_reset; end
-    "l2_jl1":                     begin jl1 = new(env); return jl1; end
-    "l2_jl2":                     begin jl2 = new(env); return jl2; end
-    "l2_jl3":                     begin jl3 = new(env); return jl3; end
-    "l2_jl4":                     begin jl4 = new(env); return jl4; end
-    "l2_jl5":                     begin jl5 = new(env); return jl5; end
-    "l2_jl9":                     begin jl9 = new(env); return jl9; end
-    "l2_regs":                    begin regs = new(env); return regs; end
-    "l2_irq":                     begin irq = new(env); return irq; end
-    "l2_model_pending_write":     begin pending_write = new(env); return pending_write; end
-    "l2_model_late_parker":       begin late_parker = new(env); return late_parker; end
-    "l2_model_park_at_end":       begin park_at_end = new(env); return park_at_end; end
-    "l2_model_back_to_back":      begin back_to_back = new(env); return back_to_back; end
-    "l2_model_read_behind_fill":  begin read_behind_fill = new(env); return read_behind_fill; end
-    "l2_model_read_behind_write": begin read_behind_write = new(env); return read_behind_write; end
-    "l2_miss_arvalid":            begin miss_arvalid = new(env); return miss_arvalid; end
-    "l2_drain_abandoned_stream":  begin drain_abandoned_stream = new(env); return drain_abandoned_stream; end
-    "l2_reset_epochs":            begin reset_epochs = new(env); return reset_epochs; end
-    "l2_rr_reset_race":           begin rr_reset_race = new(env); return rr_reset_race; end
-    default:                      return create_cover_test(name, env);
+    "l2_smoke":                    begin smoke = new(env); return smoke; end
+    "l2_atomics":                  begin atomics = new(env); return atomics; end
+    "l2_line_beats":               begin line_beats = new(env); return line_beats; end
+    "l2_same_word":                begin same_word = new(env); return same_word; end
+    "l2_throughput":               begin throughput = new(env); return throughput; end
+    "l2_drain_idle":               begin drain_idle = new(env); return drain_idle; end
+    "l2_miss_timing":              begin miss_timing = new(env); return miss_timing; end
+    "l2_evict_sharers":            begin evict_sharers = new(env); return evict_sharers; end
+    "l2_ways_reserved":            begin ways_reserved = new(env); return ways_reserved; end
+    "l2_trackers_busy":            begin trackers_busy = new(env); return trackers_busy; end
+    "l2_park_full":                begin park_full = new(env); return park_full; end
+    "l2_inv_slot":                 begin inv_slot = new(env); return inv_slot; end
+    "l2_victim_wb_pending":        begin victim_wb_pending = new(env); return victim_wb_pending; end
+    "l2_bus_errors":               begin bus_errors = new(env); return bus_errors; end
+    "l2_clean_flush":              begin clean_flush = new(env); return clean_flush; end
+    "l2_block_reset":              begin block_reset = new(env); return block_reset; end
+    "l2_port_reset":               begin port_reset = new(env); return port_reset; end
+    "l2_reset_parked":             begin reset_parked = new(env); return reset_parked; end
+    "l2_random_collide":           begin random_collide = new(env); return random_collide; end
+    "l2_random":                   begin random = new(env); return random; end
+    "l2_random_reset":             begin random_reset = new(env); return random_reset; end
+    "l2_jl1":                      begin jl1 = new(env); return jl1; end
+    "l2_jl2":                      begin jl2 = new(env); return jl2; end
+    "l2_jl3":                      begin jl3 = new(env); return jl3; end
+    "l2_jl4":                      begin jl4 = new(env); return jl4; end
+    "l2_jl5":                      begin jl5 = new(env); return jl5; end
+    "l2_jl9":                      begin jl9 = new(env); return jl9; end
+    "l2_regs":                     begin regs = new(env); return regs; end
+    "l2_irq":                      begin irq = new(env); return irq; end
+    "l2_model_pending_write":      begin pending_write = new(env); return pending_write; end
+    "l2_model_late_parker":        begin late_parker = new(env); return late_parker; end
+    "l2_model_park_at_end":        begin park_at_end = new(env); return park_at_end; end
+    "l2_model_back_to_back":       begin back_to_back = new(env); return back_to_back; end
+    "l2_model_read_behind_fill":   begin read_behind_fill = new(env); return read_behind_fill; end
+    "l2_model_read_behind_write":  begin read_behind_write = new(env); return read_behind_write; end
+    "l2_miss_arvalid":             begin miss_arvalid = new(env); return miss_arvalid; end
+    "l2_drain_abandoned_stream":   begin drain_abandoned_stream = new(env); return drain_abandoned_stream; end
+    "l2_drain_fall_between_edges": begin drain_fall_between_edges = new(env); return drain_fall_between_edges; end
+    "l2_reset_epochs":             begin reset_epochs = new(env); return reset_epochs; end
+    "l2_rr_reset_race":            begin rr_reset_race = new(env); return rr_reset_race; end
+    default:                       return create_cover_test(name, env);
   endcase
 endfunction
