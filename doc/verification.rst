@@ -679,6 +679,9 @@ are listed only where a feature depends on them.
      - ``l2_drain_idle``, ``l2_drain_abandoned_stream``, ``l2_random``,
        ``l2_random_collide``
      - ``l2_drain_cg``
+   * - Drain request falling between clock edges (sections 2, 8)
+     - ``l2_drain_fall_between_edges``
+     - ``l2_drain_cg.after_fall``
    * - Memory port and bus errors (section 9)
      - ``l2_bus_errors``, ``l2_random``
      - ``l2_resource_cg``, ``l2_response_cg.bus_err``
@@ -738,7 +741,9 @@ The observations that the cover points are built from are listed below.
    * - Stores of a drain
      - Store handshakes less the stores ended (``done`` with ``store``) and
        discarded from the port queue. A drain has stores outstanding when
-       the count is nonzero at the end of the cycle before its rise.
+       the count is nonzero at the end of its rise cycle. It is abandoned
+       when its acknowledgment comes in neither of the first two cycles of
+       a low request.
    * - Requests of a port in reset
      - In the first cycle of a port reset: queued when handshakes exceed
        admissions (``reserve``), admitted when the bank admitted a request of
@@ -792,8 +797,9 @@ bins.
      - first cycle of a port reset
    * - ``l2_drain_cg``
      - acknowledged with no stores outstanding, with stores outstanding,
-       abandoned, acknowledged after an abandoned drain
-     - acknowledgment or fall of the request
+       abandoned, acknowledged after an abandoned drain, acknowledged after
+       the request fell
+     - acknowledgment, or second cycle of a low request
    * - ``l2_response_cg``
      - 4 response kinds, 5 status codes
      - response beat taken
