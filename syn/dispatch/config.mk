@@ -22,8 +22,10 @@ export PLACE_DENSITY     = 0.62
 # ============================================================================
 # Timing repair
 # ============================================================================
-# Hold is repaired to 20 ps above zero, so the fast corner keeps a margin
-# once detailed routing has changed the wire loads.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 60 ps above zero. The outputs' hold at BC is checked
+# against the virtual clock's WC insertion, and detailed routing took up to
+# 42 ps from output paths that repair had left at 20 ps, mostly because the
+# routed clock tree at BC is faster than its global route estimate.
+export HOLD_SLACK_MARGIN = 60
 
 include $(DISPATCH_LAYOUT)../layout/asap7.mk
