@@ -12,8 +12,8 @@ set clock_period 2222
 # Insertion delay of the clock tree, rising edge, from the clock tree report
 # of the last full-size layout (make pnr-full): the longest at WC for the
 # late side and the shortest at BC for the early side
-set insertion_late  537
-set insertion_early 289
+set insertion_late  455
+set insertion_early 256
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
