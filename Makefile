@@ -150,6 +150,7 @@ include dv/mutants/mutants.mk
 -include dv/dispatch/model.mk
 -include dv/l2/l2.mk
 -include dv/layout.mk
+-include syn/crossings.mk
 
 # ============================================================================
 # Coverage
