@@ -15,9 +15,12 @@ export SDC_FILE          = $(FABRIC_LAYOUT)sau_fabric_if.sdc
 # Floorplan and placement
 # ============================================================================
 # The table reads are wide selects of 64 entries, which need more routing
-# than their cell area suggests.
-export CORE_UTILIZATION  = 40
-export PLACE_DENSITY     = 0.56
+# than their cell area suggests. At 40 % setup repair filled the core to
+# 52 % and global routing asked for up to 152 % of the tracks over nearly
+# the whole die, so the core is filled to a fifth and the density spreads
+# the cells over most of it.
+export CORE_UTILIZATION  = 20
+export PLACE_DENSITY     = 0.28
 
 # ============================================================================
 # Timing repair
