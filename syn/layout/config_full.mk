@@ -34,3 +34,11 @@ export HOLD_SLACK_MARGIN = 60
 # under the platform's limits.
 export SLEW_MARGIN       = 20
 export CAP_MARGIN        = 20
+
+# Timing is repaired once, after clock tree synthesis. The global routing
+# estimate puts the clock tree 50 ps to 75 ps later at BC than the extracted
+# layout, so repair after global routing took the hold buffers off the APB
+# read data (prdata_o) for setup and left their hold at BC 28 ps short. Slew
+# is then no longer repaired after the hold buffers go in, which left one of
+# them on a macro write-data net 9 ps over the limit.
+export SKIP_INCREMENTAL_REPAIR = 1
