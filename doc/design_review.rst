@@ -455,3 +455,83 @@ bank's unit testbench or a protocol model.
        cycle after it parks and is re-admitted from ``d + 2``.
      - ``l2_model_late_parker``, ``l2_model_park_at_end``; bank unit test;
        pipeline model
+
+4 Signals between the blocks
+============================
+
+The faults below were found after the synchronization unit and the job
+dispatcher had been laid out, in a reading of every signal that crosses
+between the three blocks, with one block in its block reset and the others
+running, and of the layout constraints. Each was settled in the
+specification of the blocks it concerns. A test named here is a top-level
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - XB-1
+     - Core ``p`` releases a lock, ``drain_req_o[p]`` rises in cycle ``t``,
+       the L2 flips the port's epoch in ``t`` and takes a ``WRITE`` of
+       ``p`` in ``t``, and the unit's block reset falls late in ``t``. The
+       request reaches the L2's epoch register, both store counts and the
+       ingress epoch tag over paths of different length, so a split
+       capture counts the store in one epoch and tags it with the other.
+       A later drain of ``p`` is then never acknowledged, or acknowledged
+       with the store in flight.
+     - serious
+     - The L2 captures ``drain_req_i`` in one register, and every drain
+       rule reads that register. The flip and the acknowledgment move one
+       cycle later (acknowledgment at ``t + 2`` with nothing outstanding).
+     - ``l2_drain_fall_between_edges``; ``make crossings``
+   * - XB-2
+     - ``drain_ack_o`` was ``drain_req_i`` gated by a register, so a path
+       ran from the unit's drain register through two cluster-wide wires
+       and the L2's gate into the unit's acknowledgment cone. Each block's
+       constraints budget its ports as if the other launched from a
+       register, so neither timed the loop.
+     - serious
+     - ``drain_ack_o`` comes straight from a register. No output of a
+       block depends combinationally on an input from another block.
+     - ``make crossings``
+   * - XB-3
+     - The L2's block reset falls between clock edges while the unit runs.
+       ``drain_ack_i`` falls within the cycle and reaches the unit's drain
+       state, its completion offers and its oldest-entry picks, so a split
+       capture can complete a release without lowering the request, or the
+       reverse.
+     - serious
+     - The L2's acknowledgment register has no asynchronous clear. Its
+       input is low in reset, so it clears at the first clock edge, and
+       ``drain_ack_i`` changes only at clock edges.
+     - ``make crossings``
+   * - XB-4
+     - The unit's block reset falls between clock edges. ``time_o`` falls
+       to zero within the cycle and reaches the dispatcher's time register,
+       its time step compare and its lead check. If the time register
+       captures zero while the step compare captures the old time, no time
+       fault is raised, and queued jobs whose keys read as past against
+       zero are offered early.
+     - serious
+     - The unit's time base registers are cleared at a clock edge, so
+       ``time_o`` changes only at clock edges. The dispatcher is unchanged.
+     - ``make crossings``; the cluster and fabric scoreboards check
+       ``time_o`` in every cycle from the first clock edge of a reset on
+   * - XB-5
+     - The layout constraints gave the virtual clock one latency at both
+       corners, from the WC tree. An input's hold and removal checks at BC
+       then launched 100 ps to 185 ps later than a neighbour's register on
+       the same tree would, so a short input path that fails hold at BC
+       passed sign-off.
+     - serious
+     - The early latency is the shortest insertion at BC and the late
+       latency the longest at WC, each from the last run's clock tree
+       report. The sign-off report gives the inputs' and the outputs' hold
+       at each corner.
+     - ``make pnr``, ``make pnr-full``, ``make pnr-dispatch``,
+       ``make pnr-fabric``
