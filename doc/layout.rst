@@ -33,10 +33,10 @@ The laid-out tops and their make targets are listed below.
 ================  ==================  ===========  ======  ================
 Target            Top                 Size         Macros  Cells (synthesis)
 ================  ==================  ===========  ======  ================
-``pnr``           sau_cluster_layout  layout size  2       35,031
-``pnr-full``      sau_cluster         full         32      526,976
-``pnr-fabric``    sau_fabric_if       full         none    308,564
-``pnr-dispatch``  sau_dispatch        full         none    166,338
+``pnr``           sau_cluster_layout  layout size  2       35,003
+``pnr-full``      sau_cluster         full         32      531,057
+``pnr-fabric``    sau_fabric_if       full         none    309,350
+``pnr-dispatch``  sau_dispatch        full         none    166,327
 ``pnr-l2``        sau_l2              full         28      585,885
 ================  ==================  ===========  ======  ================
 
@@ -86,22 +86,25 @@ synthesis step of the runs in section 5 still read the port delays on
 that reading. The layout steps read the constraints as described above.
 
 The insertion delays in the constraints are listed below with their
-source. Each was read from the clock tree report of the top's last run
-before these constraints, or estimated where no tree was built.
+source, beside the insertion of the tree that the run of section 5 built
+under them (shortest at BC, longest at WC, from its clock tree report).
 
-================  =========  ========  ======================================
-Target            Early, BC  Late, WC  Source
-================  =========  ========  ======================================
-``pnr``           123 ps     246 ps    earlier ``make pnr``
-``pnr-full``      289 ps     537 ps    earlier ``make pnr-full``
-``pnr-fabric``    240 ps     461 ps    earlier ``make pnr-fabric``
-``pnr-dispatch``  215 ps     422 ps    earlier ``make pnr-dispatch``
-``pnr-l2``        289 ps     537 ps    estimate, from the full-size cluster
-================  =========  ========  ======================================
+================  =========  ========  ===============================  ===============
+Target            Early, BC  Late, WC  Source                           Tree built
+================  =========  ========  ===============================  ===============
+``pnr``           105 ps     203 ps    first ``make pnr`` of section 5  102 ps, 200 ps
+``pnr-full``      256 ps     455 ps    first ``make pnr-full``          245 ps, 449 ps
+``pnr-fabric``    240 ps     461 ps    earlier ``make pnr-fabric``      289 ps, 536 ps
+``pnr-dispatch``  172 ps     326 ps    first ``make pnr-dispatch``      171 ps, 328 ps
+``pnr-l2``        245 ps     449 ps    estimate, the full-size cluster  not built
+================  =========  ========  ===============================  ===============
 
 STA takes the early latency for the launch of an input's hold and removal
-checks and the late latency for the capture of an output's hold check, at
-both corners.
+checks and for the capture of an output's setup check, and the late latency
+for the launch of an input's setup and recovery checks and for the capture
+of an output's hold check, at both corners. An output's setup at WC is
+therefore captured at the BC insertion, and its hold at BC at the WC
+insertion.
 
 The requester resets (``req_rst_ni``) are sampled as data and are timed as
 data inputs. The block reset (``rst_ni``) is asserted asynchronously. Its
@@ -120,19 +123,24 @@ differ from the platform's defaults are listed below.
 ======================  ===========  ========  ========  ========  ========
 Setting                 Layout size  Full      Fabric    Dispatch  L2
 ======================  ===========  ========  ========  ========  ========
-Core utilization        45 %         40 %      40 %      50 %      40 %
-Placement density       0.60         0.56      0.56      0.62      0.56
-Hold margin             10 ps        60 ps     20 ps     20 ps     20 ps
+Core utilization        45 %         40 %      20 %      50 %      40 %
+Placement density       0.60         0.56      0.28      0.62      0.56
+Hold margin             10 ps        60 ps     20 ps     60 ps     20 ps
 Slew and cap. margin    none         20 %      20 %      none      20 %
 Pins on the right edge  allowed      none      allowed   allowed   none
+Repair at global route  yes          no        yes       yes       yes
 ======================  ===========  ========  ========  ========  ========
 
 The macro's hold time of 50 ps is a slow-corner figure that holds at BC as
 well, where it meets the fastest data paths of the block. Repair stops at
 the margin, and with 10 ps detailed routing took 11 ps from a macro
-write-address path. The full size is repaired to 60 ps for the outputs'
-hold at BC (section 5.1). The lower utilization and density give room for
-the extra hold buffers. The slew and capacitance margins make repair leave
+write-address path. The full size and the dispatcher are repaired to 60 ps
+for the outputs' hold at BC (sections 5.1 and 5.4). The full size skips the
+timing repair after global routing, whose estimate of the clock tree at BC
+is 50 ps to 75 ps later than the routed tree's, so that repair took hold
+buffers off outputs for setup. The lower utilization and density give room
+for the extra hold buffers. The fabric interface is filled to a fifth
+because its table reads need more routing than their cell area suggests. The slew and capacitance margins make repair leave
 room for the detours of routing, which at 45 % had left 644 pins over the
 slew limit.
 
@@ -218,195 +226,200 @@ hold buffers that repair inserted and the insertion delays beside them.
 5.1 Full size
 -------------
 
-The figures below were measured by ``make pnr-full`` on the current RTL
-with the port delays of section 2, in two runs that differ only in the hold
-margin (20 ps, then 60 ps). Each run synthesizes the full cluster build,
-lays it out and checks the routed netlist for equivalence with the RTL. The
-last column gives the run under the earlier constraints, which counted the
-port delays from the clock at the port.
+The figures below were measured by ``make pnr-full`` on the current RTL in
+two runs. Each run synthesizes the full cluster build, lays it out and
+checks the routed netlist for equivalence with the RTL. The first run took
+the insertion delays of the earlier layout (289 ps and 537 ps) with the
+settings of section 3 but repair at global route. The second took the
+insertion delays of section 2, read from the first run's tree, and skipped
+the repair at global route, as section 3 now gives.
 
-======================================  ============  ============  ============  ============
-Figure                                  Target        Margin 20 ps  Margin 60 ps  Earlier
-======================================  ============  ============  ============  ============
-Cells, synthesized netlist              none given    526,976       526,976       528,182
-Cells placed, fill and taps excluded    none given    612,377       706,773       694,320
-Register-file macros                    32            32            32            32
-Cell area, macros included              none given    93,043 µm²    101,358 µm²   100,152 µm²
-Signal nets routed                      all           626,477       720,873       708,370
-Router DRC violations                   0             0             0             0
-Max slew violations                     0             0             5             28
-Max capacitance, fanout violations      0, 0          0, 0          0, 0          0, 0
-Hold buffers                            none given    4,626         99,137        84,046
-Clock insertion, WC                     none given    499–537 ps    499–537 ps    475–489 ps
-Clock insertion, BC                     none given    289–336 ps    289–336 ps    not taken
-Worst setup slack, WC                   0 ps or more  +322.7 ps     +311.7 ps     +77.7 ps
-Worst setup slack, BC                   0 ps or more  +574.7 ps     +581.8 ps     +549.9 ps
-Setup TNS, WC and BC                    0 ps          0 ps          0 ps          0 ps
-Worst hold slack, WC                    0 ps or more  +62.5 ps      +104.7 ps     +26.3 ps
-Worst hold slack, BC                    0 ps or more  −19.3 ps      +5.0 ps       −0.19 ps
-Hold TNS, BC                            0 ps          −3,023 ps     0 ps          −0.19 ps
-``rst_ni`` recovery, WC and BC          0 ps or more  +386.4 ps,    +426.2 ps,    +185.2 ps,
-                                                      +785.8 ps     +798.4 ps     +900.1 ps
-``rst_ni`` removal, WC and BC           0 ps or more  +356.6 ps,    +355.2 ps,    +268.7 ps,
-                                                      +427.0 ps     +426.3 ps     +121.9 ps
-Layout wall time                        within 1 h    22 min 51 s   20 min 24 s   58 min 44 s
-Layout peak memory                      under 23 GiB  8.2 GiB       8.6 GiB       8.7 GiB
-Routed netlist against the RTL          equivalent    equivalent    equivalent    equivalent
-======================================  ============  ============  ============  ============
+======================================  ============  ============  ============
+Figure                                  Target        First run     Second run
+======================================  ============  ============  ============
+Cells, synthesized netlist              none given    531,057       531,057
+Cells placed, fill and taps excluded    none given    724,108       711,924
+Register-file macros                    32            32            32
+Cell area, macros included              none given    102,775 µm²   101,077 µm²
+Signal nets routed                      all           738,149       725,999
+Router DRC violations                   0             0             0
+Max slew violations                     0             0             1
+Max capacitance, fanout violations      0, 0          0, 0          0, 0
+Hold buffers                            none given    112,146       100,770
+Clock insertion, WC                     none given    418–455 ps    409–449 ps
+Clock insertion, BC                     none given    257–290 ps    245–284 ps
+Worst setup slack, WC                   0 ps or more  +102.3 ps     +157.2 ps
+Worst setup slack, BC                   0 ps or more  +359.1 ps     +422.5 ps
+Setup TNS, WC and BC                    0 ps          0 ps          0 ps
+Worst hold slack, WC                    0 ps or more  +108.0 ps     +61.0 ps
+Worst hold slack, BC                    0 ps or more  −28.3 ps      +8.0 ps
+Hold TNS, BC                            0 ps          −139.9 ps     0 ps
+Inputs' hold, WC and BC                 0 ps or more  +109.9 ps,    +61.0 ps,
+                                                      +145.9 ps     +166.4 ps
+Outputs' hold, WC and BC                0 ps or more  +268.5 ps,    +271.7 ps,
+                                                      −28.3 ps      +8.0 ps
+``rst_ni`` recovery, WC and BC          0 ps or more  +363.6 ps,    +499.9 ps,
+                                                      +718.4 ps     +780.6 ps
+``rst_ni`` removal, WC and BC           0 ps or more  +337.2 ps,    +287.0 ps,
+                                                      +334.3 ps     +296.1 ps
+Layout wall time                        within 1 h    15 min 9 s    7 min 54 s
+Layout peak memory                      under 23 GiB  8.6 GiB       8.5 GiB
+Routed netlist against the RTL          equivalent    equivalent    equivalent
+======================================  ============  ============  ============
 
-The flow ran on 4 threads of 8 cores shared with other jobs. With the port
-budgets counted from the insertion delay, hold repair after the clock tree
-found 1,821 endpoints short of hold instead of 21,974, and the first run
-inserted 4,626 hold buffers instead of 84,046. The placed design is 82,000 cells
-smaller, no pin is over the slew limit, and setup at WC gained 245 ps.
-Global routing left its tightest spot at 116 % of what detailed routing can
-fill, with 0.5 % of the die above 100 %, and detailed routing left no
-violation.
+The flow ran on 4 threads of 8 cores shared with other layout runs. The
+reset reaches 26,644 endpoints. The equivalence checks took 5 min 29 s and
+2 min 54 s, each with a peak of 7.5 GiB.
 
-With the 20 ps margin, hold at BC failed at 644 endpoints, every one a
-registered output: 543 bits of ``rsp_o``, 68 of ``bcast_o``, 16 of
-``drain_req_o``, 15 of ``db_irq_o`` and 2 of ``rsp_valid_o``. Their hold
-at BC is checked against the virtual clock's WC insertion of 489 ps less
-the 111 ps output minimum, while the tree at BC reaches the launching
-registers after 285 ps to 340 ps, so each output needs some 50 ps of hold
-buffers. Repair left them at 20 ps, and routing took up to 39 ps from
-them. The second run therefore repairs hold to 60 ps.
-
-The 60 ps margin holds for every endpoint, not only for the outputs. Hold
-repair after the clock tree then found 80,624 endpoints short of it and
-inserted 97,051 hold buffers, and 2,086 more after global routing. Hold is
-met at both corners, but the run ends with 99,137 hold buffers, more than
-under the earlier constraints, and 5 pins on one rebuffered net reach
-333.7 ps against the slew limit of 320 ps. The settings keep the 60 ps
-margin because it is the only run with no hold miss. A margin for the
-outputs alone, or a virtual clock latency at BC taken from the BC tree,
-should come close to the 4,626 buffers of the first run without its
-misses. Neither was tried.
-The routed netlists of both runs were proved equivalent to the RTL, in
-6 min 54 s and 5 min 21 s, each with a peak of 7.4 GiB.
+In the first run hold at BC failed at 16 outputs: 14 bits of ``prdata_o``,
+``rsp_valid_o[7]`` and ``req_ready_o[10]``, which are also the outputs with
+the least setup slack at WC. The global route's estimate of the clock tree
+at BC is 50 ps to 75 ps later than that of the routed layout, so the repair
+at global route saw these outputs fail setup, took out and upsized their
+hold buffers, and found hold met. The second run skips that repair. Hold is
+then met at both corners and setup at WC gains 55 ps, but one hold buffer
+(a ``BUFx2`` driving ``wdata_in[42]`` of the four macros of one column,
+42 fF over about 100 um) reaches 329.4 ps against the slew limit of 320 ps,
+because no later repair resizes it. The 60 ps margin holds for every
+endpoint, which is why both runs insert about 100,000 hold buffers. The
+outputs' hold at BC is captured at the WC insertion (section 2), 170 ps
+to 210 ps after the tree at BC reaches the launching registers, so every
+output needs hold buffers.
 
 5.2 Fabric interface
 --------------------
 
 ``make pnr-fabric`` synthesizes the fabric interface alone, lays it out and
-checks the routed netlist for equivalence with the RTL. The run with the
-port delays of section 2 met setup and hold after clock tree synthesis and
-then stopped in global routing, which found the die too crowded. The
-figures it reached are listed below.
+checks the routed netlist for equivalence with the RTL. The run was made
+with the settings of section 3 and the insertion delays of section 2. The
+figures are listed below.
 
 ======================================  ==============  ==============
 Figure                                  Target          Measured
 ======================================  ==============  ==============
-Cells, synthesized netlist              none given      308,564
-Cell area after clock tree repair       none given      56,452 µm²
-Worst setup slack after CTS, WC         0 ps or more    +115.6 ps
-Hold violations after CTS               0               0
-Hold buffers                            none given      0
-Clock insertion, WC                     none given      428 ps to 461 ps
-Clock insertion, BC                     none given      240 ps to 283 ps
-Global routing                          no overflow     overflow
-Signal nets routed                      all             not reached
-Equivalence                             equivalent      not reached
+Cells, synthesized netlist              none given      309,350
+Cells placed, fill and taps excluded    none given      505,079
+Cell area                               none given      59,952 µm²
+Utilization, floorplan and final        none given      20 %, 28 %
+Signal nets routed                      all             507,604 of 507,604
+Router DRC violations                   0               0
+Max slew, capacitance, fanout           0, 0, 0         0, 0, 0
+Hold buffers                            none given      9,031
+Clock insertion, WC                     none given      496 ps to 536 ps
+Clock insertion, BC                     none given      289 ps to 336 ps
+Worst setup slack, WC                   0 ps or more    −110.8 ps
+Setup TNS, WC                           0 ps            −30,970 ps
+Worst setup slack, BC                   0 ps or more    +477.9 ps
+Worst hold slack, WC and BC             0 ps or more    +74.4 ps, +13.9 ps
+Inputs' hold, WC and BC                 0 ps or more    +95.4 ps, +166.7 ps
+Outputs' hold, WC and BC                0 ps or more    +296.0 ps, +13.9 ps
+``rst_ni`` recovery, WC and BC          0 ps or more    +35.6 ps, +614.4 ps
+``rst_ni`` removal, WC and BC           0 ps or more    +248.1 ps, +236.3 ps
+Layout wall time, peak memory           within 1 h      32 min 6 s, 10.0 GiB
+Routed netlist against the RTL          equivalent      equivalent
 ======================================  ==============  ==============
 
-Setup repair after the clock tree started at −229.1 ps on the response
-channel (``fab_rsp_o``) over 396 endpoints and ended with every endpoint
-met, the worst a virtual-port request (``port_req_o``). The port budgets
-now count from the tree's insertion delay, so the outputs no longer lose
-the latency of the launching registers, and the miss of −219.6 ps seen
-under the old constraints is gone without a change to the RTL. Repair
-sized 152,750 cells, 101,748 of them up, which took the utilization from
-40 % to 52 %.
-
-Global routing then left 1.8 million tracks of overflow. Nearly all of the
-die (98 %) asked for more than detailed routing can fill, up to 152 % near
-its centre, and the flow stopped there after 43 min 55 s of layout with a
-peak of 5.2 GiB. The 64-entry table reads behind the 32 virtual ports ask
-for about half as many tracks again as the core offers at this size. A
-second attempt with a lower utilization was not run, because the
-full-size cluster took the remaining time.
+At 20 % every net is routed without a violation. The global route ended
+with 4.8 % of the die above its capacity, at most 109 %, where the run at
+40 % had overflowed over 98 % of the die. Setup at WC fails at 1,245 of
+19,833 endpoints: 1,049 bits of ``port_req_o`` and 41 of ``fab_rsp_o``, and
+155 registers behind the inputs, the worst ``port_rsp_valid_i[10]`` into a
+table entry at −81.4 ps. An output's setup at WC is captured at the early
+latency of 240 ps, the BC insertion, while the tree at WC reaches the
+launching registers after 496 ps to 536 ps (section 2). Timed with the WC
+insertion as the early latency, the same layout gives the outputs +110.3 ps
+at WC with none failing. The registers fail because the inputs' hold at WC
+also launches at 240 ps, so repair put chains of about eight hold buffers
+on their data pins. A change of utilization does not remove either cause,
+so no second run was made. The equivalence check took 7 min 37 s with a peak
+of 8.4 GiB.
 
 5.3 Layout size
 ---------------
 
 The figures below were measured by ``make pnr`` on the current RTL with the
-port delays of section 2. The run synthesizes the block, runs the netlist
+constraints of section 2. The run synthesizes the block, runs the netlist
 from unknown state through reset and through one cluster test, lays the
 block out and checks the routed netlist for equivalence with the RTL.
 
 ======================================  ==============  ==============
 Figure                                  Target          Measured
 ======================================  ==============  ==============
-Cells, synthesized netlist              none given      35,031
-Cells placed, fill and taps excluded    none given      38,087
+Cells, synthesized netlist              none given      35,003
+Cells placed, fill and taps excluded    none given      38,144
 Register-file macros                    2               2
-Cell area, macros included              none given      6,046 µm²
-Signal nets routed                      all             39,030 of 39,030
+Cell area, macros included              none given      6,052 µm²
+Signal nets routed                      all             39,090 of 39,090
 Router DRC violations                   0               0
 Max slew, capacitance, fanout           0, 0, 0         0, 0, 0
-Hold buffers                            none given      205
-Clock insertion, WC                     none given      229 ps to 246 ps
-Clock insertion, BC                     none given      123 ps to 138 ps
-Worst setup slack, WC                   0 ps or more    +323.7 ps
-Worst setup slack, BC                   0 ps or more    +631.0 ps
+Hold buffers                            none given      421
+Clock insertion, WC                     none given      181 ps to 200 ps
+Clock insertion, BC                     none given      102 ps to 116 ps
+Worst setup slack, WC                   0 ps or more    +314.4 ps
+Worst setup slack, BC                   0 ps or more    +563.7 ps
 Setup TNS, WC and BC                    0 ps            0 ps
-Worst hold slack, WC                    0 ps or more    +69.8 ps
-Worst hold slack, BC                    0 ps or more    +17.7 ps
-Worst ``rst_ni`` recovery slack, WC     0 ps or more    +783.3 ps
-Worst ``rst_ni`` recovery slack, BC     0 ps or more    +1,068.8 ps
-Worst ``rst_ni`` removal slack, WC      0 ps or more    +220.6 ps
-Worst ``rst_ni`` removal slack, BC      0 ps or more    +269.5 ps
+Worst hold slack, WC                    0 ps or more    +64.5 ps
+Worst hold slack, BC                    0 ps or more    +18.7 ps
+Inputs' hold, WC and BC                 0 ps or more    +64.5 ps, +122.4 ps
+Outputs' hold, WC and BC                0 ps or more    +198.6 ps, +63.4 ps
+``rst_ni`` recovery, WC and BC          0 ps or more    +744.8 ps, +1,067.1 ps
+``rst_ni`` removal, WC and BC           0 ps or more    +137.3 ps, +159.2 ps
 Routed netlist against the RTL          equivalent      equivalent
 Control outputs after reset from X      known           known
 Cluster test ``smoke_atomic``, netlist  pass            pass
 ======================================  ==============  ==============
 
-On 8 shared cores with 4 threads the run took 8 min 47 s: 17 s of
-synthesis, 7 min 4 s of layout with a peak of 755 MiB, and 80 s of
-equivalence. The insertion delays of the constraints (235 ps to 251 ps)
-were read from a first run under an estimate of 250 ps, which had also met
-every target, with 162 hold buffers.
+On 8 shared cores with 2 threads the run took 2 min 44 s: 6 s of
+synthesis, 1 s of gate-level runs, 1 min 20 s of layout with a peak of
+751 MiB, and 1 min 16 s of equivalence. The insertion delays of the
+constraints were read from a first run under those of the earlier layout
+(123 ps and 246 ps), which had also met every target, with 245 hold
+buffers.
 
 5.4 Job dispatcher
 ------------------
 
 The figures below were measured by ``make pnr-dispatch`` on the current RTL
-with the port delays of section 2, from an estimated insertion delay of
-420 ps. The run synthesizes the dispatcher, runs the netlist from unknown
-state through reset and through one dispatcher test, lays it out and checks
-the routed netlist for equivalence with the RTL.
+with the settings of section 3 and the constraints of section 2. The run
+synthesizes the dispatcher, runs the netlist from unknown state through
+reset and through one dispatcher test, lays it out and checks the routed
+netlist for equivalence with the RTL.
 
 ======================================  ==============  ==============
 Figure                                  Target          Measured
 ======================================  ==============  ==============
-Cells, synthesized netlist              none given      166,338
-Cells placed, fill and taps excluded    none given      179,604
-Cell area                               none given      24,389 µm²
-Signal nets routed                      all             180,353 of 180,353
+Cells, synthesized netlist              none given      166,327
+Cells placed, fill and taps excluded    none given      200,417
+Cell area                               none given      26,059 µm²
+Signal nets routed                      all             201,168 of 201,168
 Router DRC violations                   0               0
 Max slew, capacitance, fanout           0, 0, 0         0, 0, 0
-Hold buffers                            none given      806
-Clock insertion, WC                     none given      401 ps to 422 ps
-Clock insertion, BC                     none given      215 ps to 237 ps
-Worst setup slack, WC                   0 ps or more    +276.1 ps
-Worst setup slack, BC                   0 ps or more    +573.7 ps
+Hold buffers                            none given      22,006
+Clock insertion, WC                     none given      298 ps to 328 ps
+Clock insertion, BC                     none given      171 ps to 200 ps
+Worst setup slack, WC                   0 ps or more    +140.5 ps
+Worst setup slack, BC                   0 ps or more    +448.5 ps
 Setup TNS, WC and BC                    0 ps            0 ps
-Worst hold slack, WC                    0 ps or more    +66.2 ps
-Worst hold slack, BC                    0 ps or more    +3.9 ps
-Worst ``rst_ni`` recovery slack, WC     0 ps or more    +570.9 ps
-Worst ``rst_ni`` recovery slack, BC     0 ps or more    +732.3 ps
-Worst ``rst_ni`` removal slack, WC      0 ps or more    +227.0 ps
-Worst ``rst_ni`` removal slack, BC      0 ps or more    +358.1 ps
+Worst hold slack, WC                    0 ps or more    +91.6 ps
+Worst hold slack, BC                    0 ps or more    +34.8 ps
+Inputs' hold, WC and BC                 0 ps or more    +91.6 ps, +156.2 ps
+Outputs' hold, WC and BC                0 ps or more    +244.9 ps, +34.8 ps
+``rst_ni`` recovery, WC and BC          0 ps or more    +404.9 ps, +576.3 ps
+``rst_ni`` removal, WC and BC           0 ps or more    +162.9 ps, +190.8 ps
 Routed netlist against the RTL          equivalent      equivalent
 Control outputs after reset from X      known           known
 Dispatcher test ``dsp_smoke``, netlist  pass            pass
 ======================================  ==============  ==============
 
-On 8 shared cores with 4 threads the run took 35 min 30 s: 2 min 15 s of
-synthesis, 31 s of gate-level runs, 24 min 25 s of layout with a peak of
-2.7 GiB, and 8 min 14 s of equivalence with a peak of 3.5 GiB. Clock tree
-synthesis put 1,206 buffers into a tree of nine levels, and hold repair
-then inserted 785 hold buffers and 21 more after global routing.
+On 8 shared cores with 3 threads the run took 7 min 19 s, 4 min 25 s of it
+layout with a peak of 2.8 GiB, and 53 s equivalence with a peak of 3.2 GiB.
+Clock tree synthesis built a tree of six levels and about 720 buffers. A
+first run under the insertion delays of the earlier layout (215 ps and
+422 ps) with a hold margin of 20 ps failed hold at BC at 36 outputs
+(−14.6 ps), because detailed routing took up to 42 ps from them, and the
+margin was raised to 60 ps. Under the present constraints a margin of
+20 ps also met every target, with 2,100 hold buffers and +7.5 ps at the
+outputs at BC.
 
 5.5 Shared L2
 -------------
@@ -468,26 +481,22 @@ run.
 7 Known issues
 ==============
 
-The misses below remain under the constraints of section 2. The first is
-that of the full-size cluster after two runs, and the second that of the
-fabric interface after one. Each is listed with its best figure and its
-reason.
+The misses below remain under the constraints of section 2, each after the
+runs of section 5, with its best figure and its reason.
 
 =========================  ==================  ===============================
 Miss                       Best figure         Reason
 =========================  ==================  ===============================
-Full size, slew and hold   hold met with 5     the outputs' hold at BC is
-buffers                    pins at 333.7 ps    checked against the WC
-                           of 320 ps and       insertion, and the 60 ps hold
-                           99,137 hold         margin that covers it holds
-                           buffers; or no      for every endpoint
-                           slew miss, 4,626
-                           buffers and hold
-                           at BC −19.3 ps at
-                           644 outputs
-Fabric interface routing   global routing      the 64-entry table reads need
-                           overflow, up to     more tracks than the core
-                           152 % of capacity   offers at 52 % utilization
+Full size, slew            1 pin at 329.4 ps   a hold buffer on a macro write
+                           of 320 ps, every    data net is left unsized once
+                           other target met    the repair at global route is
+                                               skipped; with that repair,
+                                               hold at BC failed at 16
+                                               outputs (−28.3 ps)
+Fabric interface, setup    −110.8 ps at WC,    an output's setup at WC is
+at WC                      1,245 endpoints     captured at the BC insertion,
+                                               and the inputs' hold at WC
+                                               launches at it
 =========================  ==================  ===============================
 
 The fabric build's core is not laid out at the fabric size (section 1), and

@@ -13,8 +13,8 @@ set clock_period 2222
 # the figures are those of the last full-size cluster layout with its 32
 # macros: the longest at WC for the late side and the shortest at BC for
 # the early side.
-set insertion_late  537
-set insertion_early 289
+set insertion_late  449
+set insertion_early 245
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
