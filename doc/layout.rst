@@ -75,15 +75,13 @@ flow propagates ``clk_i`` and its own latency no longer counts.
 Synthesis builds its own estimate of the clock tree and counts port delays
 from the clock at the registers, so the latencies, and the port delays on
 ``clk_virtual``, are set only when the layout settings export
-``LAYOUT_CLOCK_LATENCY``. Outside the layout the port delays stay on
-``clk_i``, which gives ``make synth`` the figures it gave before the change
-(cluster build +34.6 ps, job dispatcher +35.0 ps). A given latency switches
-the estimate off, which left the cluster build's worst slack before repair
-61 ps lower, and port delays on a virtual clock with no latency gave the
-outputs the estimated insertion less (job dispatcher −224.2 ps). The
-synthesis step of the runs in section 5 still read the port delays on
-``clk_virtual`` without latency, so their netlists were synthesized under
-that reading. The layout steps read the constraints as described above.
+``LAYOUT_CLOCK_LATENCY``. Outside the layout, in ``make synth`` and in the
+synthesis step of the runs of section 5, the port delays stay on ``clk_i``.
+A given latency switches the estimate off, which left the cluster build's
+worst slack before repair 61 ps lower, and port delays on a virtual clock
+with no latency gave the outputs the estimated insertion less (job
+dispatcher −224.2 ps). The layout steps read the constraints as described
+above.
 
 The insertion delays in the constraints are listed below with their
 source, beside the insertion of the tree that the run of section 5 built
