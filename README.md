@@ -51,7 +51,7 @@ cycle that the specification (doc/interface.rst) fixes.
 | Fabric build (`sau_fabric`): 32 sources, 64 outstanding requests, serving messages | built, tested at the top |
 | Layout size (`SauLayoutCfg`): every unit at 2 requesters and 8 locks | built, tested at the top, laid out |
 | Full-size layout of the cluster build, 32 register-file macros | laid out, routed netlist checked against the RTL |
-| Layout of the fabric build's fabric interface alone at full size | placed, clock tree built, setup and hold met; global routing overflows, not routed (known issues) |
+| Layout of the fabric build's fabric interface alone at full size | laid out, routed netlist checked against the RTL; setup at WC missed (known issues) |
 
 The specification is doc/interface.rst, the unit structure
 doc/microarchitecture.rst, the test plan doc/verification.rst, the layout
@@ -71,9 +71,10 @@ This is release 1.0 of the block.
 | `make mutants` | the planted test bugs of the three tables in dv/mutants/ against their tests |
 | `make synth` | full-size synthesis and slow-corner timing of both builds, the job dispatcher and the shared L2 (outside CI) |
 | `make pnr` | layout at the layout size, equivalence and gate-level runs (outside CI) |
-| `make pnr-full` | layout of the full cluster build and its equivalence check (outside CI, about 40 minutes) |
-| `make pnr-fabric` | layout of the fabric build's fabric interface alone at full size, and its equivalence check (outside CI) |
-| `make pnr-dispatch` | layout of the job dispatcher at full size, equivalence and gate-level runs (outside CI, about 35 minutes) |
+| `make pnr-full` | layout of the full cluster build and its equivalence check (outside CI, about 15 minutes) |
+| `make pnr-fabric` | layout of the fabric build's fabric interface alone at full size, and its equivalence check (outside CI, about 45 minutes) |
+| `make pnr-dispatch` | layout of the job dispatcher at full size, equivalence and gate-level runs (outside CI, about 10 minutes) |
+| `make crossings` | checks on the netlists of `make synth` of the signals between the blocks (outside CI) |
 | `make pnr-l2` | layout of the shared L2 at full size with its 28 macros and its equivalence check (outside CI, prepared, not yet run) |
 | `make model` | Murphi protocol models of the lock protocol and of the shared L2 (outside CI, needs the `rumur` package) |
 | `make ci` | lint, elab, test, coverage, formal and mutants, as CI runs them, in three chains at once |
@@ -96,26 +97,28 @@ each step are listed in tools/README.rst.
 | Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, the shared L2, and the unit testbenches (the L2 bank's and the RAM wrappers' among them) | 90 % | 99.8 % (4,248 of 4,255) | `make coverage` |
 | Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,889 of 1,894) | `make coverage` |
 | Functional cover points of the test plan, all three blocks | all hit or excluded with a reason | 494 of 494 bins hit, 2 excluded | `make coverage` |
-| Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +134.6 ps (+34.6 ps against the period less 100 ps of uncertainty; memory lane loop +81.4 ps, drain +40.8 ps) | `make synth` |
-| Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +103.9 ps (+3.9 ps against the period less 100 ps) | `make synth` |
-| Cells, full cluster build | none given | 539,286 (86,392 µm²) | `make synth` |
-| Cells, full fabric build | none given | 961,305 (144,205 µm²) | `make synth` |
-| Cells at the layout size | none given | 35,031, with 2 register-file macros | `make pnr` |
-| Signal nets routed, router DRC violations | all, none | 39,030 of 39,030, none | `make pnr` |
-| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +323.7 ps and +631.0 ps | `make pnr` |
-| Worst hold slack after routing, WC and BC | no negative slack | +69.8 ps and +17.7 ps, 205 hold buffers | `make pnr` |
+| Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +120.3 ps (+20.3 ps against the period less 100 ps of uncertainty; memory lanes +20.3 ps, drain +143.1 ps) | `make synth` |
+| Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +97.8 ps (−2.2 ps against the period less 100 ps, at 2 endpoints of the fabric interface behind `fab_req_i`; known issues) | `make synth` |
+| Cells, full cluster build | none given | 538,625 (86,376 µm²) | `make synth` |
+| Cells, full fabric build | none given | 959,763 (144,209 µm²) | `make synth` |
+| Cells at the layout size | none given | 35,003, with 2 register-file macros | `make pnr` |
+| Signal nets routed, router DRC violations | all, none | 39,090 of 39,090, none | `make pnr` |
+| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +314.4 ps and +563.7 ps | `make pnr` |
+| Worst hold slack after routing, WC and BC | no negative slack | +64.5 ps and +18.7 ps, 421 hold buffers; inputs +64.5 ps and +122.4 ps, outputs +198.6 ps and +63.4 ps | `make pnr` |
+| Block reset recovery and removal at the layout size, WC and BC | no negative slack | recovery +744.8 ps and +1,067.1 ps, removal +137.3 ps and +159.2 ps | `make pnr` |
 | Max slew, capacitance and fanout violations at sign-off, layout size | none | 0, 0 and 0 | `make pnr` |
 | Routed netlist against the RTL | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins | `make pnr` |
 | Synthesized netlist from X after reset | every control output known | known; `smoke_atomic` passes on the netlist | `make pnr` |
-| Cells, full cluster build, laid out | none given | 526,976 synthesized, with 32 register-file macros; 706,773 placed with buffers (101,358 µm²) | `make pnr-full` |
-| Signal nets routed, router DRC violations, full size | all, none | 720,873 of 720,873, none | `make pnr-full` |
-| Worst setup slack after routing, full size, WC and BC | no negative slack at 2.222 ns | +311.7 ps and +581.8 ps | `make pnr-full` |
-| Worst hold slack after routing, full size, WC and BC | no negative slack | +104.7 ps and +5.0 ps with a hold margin of 60 ps and 99,137 hold buffers; with 20 ps, +62.5 ps and −19.3 ps at 644 outputs and 4,626 hold buffers (known issues) | `make pnr-full` |
-| Max slew, capacitance and fanout violations at sign-off, full size | none | 5, 0 and 0 with the 60 ps margin, worst slew 333.7 ps against the 320 ps limit (known issues); 0, 0 and 0 with 20 ps | `make pnr-full` |
-| Block reset recovery and removal, full size, WC and BC | no negative slack | recovery +426.2 ps and +798.4 ps, removal +355.2 ps and +426.3 ps | `make pnr-full` |
-| Routed netlist against the RTL, full size | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins, in 5 min 21 s and 7.4 GiB | `make pnr-full` |
-| Layout run time and peak memory, full size | within an hour and the machine's memory | 20 min 24 s and 8.6 GiB, 4 threads on shared cores | `make pnr-full` |
-| Fabric interface alone at full size | every net routed, no negative slack, equivalent to its RTL | 308,564 cells; setup +115.6 ps and no hold violation after the clock tree; global routing overflowed (up to 152 % of capacity), not routed, no equivalence check (known issues) | `make pnr-fabric` |
+| Cells, full cluster build, laid out | none given | 531,057 synthesized, with 32 register-file macros; 711,924 placed with buffers (101,077 µm²) | `make pnr-full` |
+| Signal nets routed, router DRC violations, full size | all, none | 725,999 of 725,999, none | `make pnr-full` |
+| Worst setup slack after routing, full size, WC and BC | no negative slack at 2.222 ns | +157.2 ps and +422.5 ps | `make pnr-full` |
+| Worst hold slack after routing, full size, WC and BC | no negative slack | +61.0 ps and +8.0 ps, 100,770 hold buffers; inputs +61.0 ps and +166.4 ps, outputs +271.7 ps and +8.0 ps | `make pnr-full` |
+| Max slew, capacitance and fanout violations at sign-off, full size | none | 1, 0 and 0, one pin at 329.4 ps against the 320 ps limit (known issues) | `make pnr-full` |
+| Block reset recovery and removal, full size, WC and BC | no negative slack | recovery +499.9 ps and +780.6 ps, removal +287.0 ps and +296.1 ps | `make pnr-full` |
+| Routed netlist against the RTL, full size | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins, in 2 min 54 s and 7.5 GiB | `make pnr-full` |
+| Layout run time and peak memory, full size | within an hour and the machine's memory | 7 min 54 s and 8.5 GiB, 4 threads on shared cores | `make pnr-full` |
+| Fabric interface alone at full size | every net routed, no negative slack, equivalent to its RTL | 309,350 cells; 507,604 of 507,604 nets routed, no DRC violation, equivalent; setup at WC −110.8 ps at 1,245 endpoints (known issues), at BC +477.9 ps; hold +74.4 ps and +13.9 ps, inputs' hold +95.4 ps and +166.7 ps, `rst_ni` removal +248.1 ps and +236.3 ps | `make pnr-fabric` |
+| Signals from the other blocks: `drain_ack_i` reaches no output through logic, `time_o` comes from registers without an asynchronous clear | as section 2.1 of the specification states | both builds, every bit | `make crossings` |
 | CI run on 8 cores, all three blocks | about half an hour | 1,150 s (19.2 min) on a clean clone, every step passing: lint 64 s, elab 7 s, test 1,068 s, coverage 12 s, formal 320 s, mutants 1,118 s, in three chains at once | `bash .ci/run` |
 
 Synthesis is run with 100 ps of setup uncertainty on the ideal clock, which
@@ -125,10 +128,10 @@ budgets from a virtual copy of the clock that arrives with the clock tree's
 insertion delay, as the neighbours' registers see it, and synthesis counts
 them from the clock at the registers by its own estimate of the tree
 (doc/layout.rst, section 2). The cell count of `make synth` by
-unit in the cluster build: doorbells 151,491, fairness monitor 133,594,
-ingress 106,736, lock banks 59,860, memory lanes 28,200, drain 25,677,
-response 22,255, waiter 6,581, registers 3,709, time base 698, top-level
-glue 485. The fabric interface alone is 317,509 cells.
+unit in the cluster build: doorbells 150,895, fairness monitor 134,108,
+ingress 106,620, lock banks 59,939, memory lanes 28,252, drain 25,112,
+response 22,205, waiter 6,646, registers 3,689, time base 698, top-level
+glue 461. The fabric interface alone is 315,829 cells.
 
 ## Job dispatcher
 
@@ -182,8 +185,8 @@ The first five figures below were measured by the top-level tests of
 `make test`, each from the test's own keys and times and checked against
 the specification, and the reference model checks every output in every
 cycle besides. The dispatcher is laid out at full size by `make pnr-dispatch`,
-with 4 threads given to the flow (24 min 25 s and 2.7 GiB at its peak for
-the layout, 35 min 30 s for the whole target). At 174,410 cells it is far above the
+with 3 threads given to the flow (4 min 25 s and 2.8 GiB at its peak for
+the layout, 7 min 19 s for the whole target). At 174,410 cells it is far above the
 plan's estimate of 60,000 to 100,000. By unit: the four launch units with
 their queues and job words 125,535, response unit 20,251, ingress 17,254,
 monitor 7,096, registers 3,581, top-level glue 693.
@@ -202,12 +205,13 @@ monitor 7,096, registers 3,581, top-level glue 693.
 | Planted test bugs caught, the dispatcher's own table | 30, at most 2 waived | 28 caught, 2 proved equivalent (D08, D29) | `make mutants` |
 | Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | +135.0 ps (+35.0 ps against the period less 100 ps) | `make synth` |
 | Cells, full size | none given | 174,410 (23,570 µm²), 28,682 of them registers | `make synth` |
-| Signal nets routed, router DRC violations, full size | all, none | 180,353 of 180,353, none (166,338 cells synthesized, 179,604 placed) | `make pnr-dispatch` |
-| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +276.1 ps and +573.7 ps | `make pnr-dispatch` |
-| Worst hold slack after routing, WC and BC | no negative slack | +66.2 ps and +3.9 ps, 806 hold buffers; 0 slew, capacitance and fanout violations | `make pnr-dispatch` |
-| Block reset recovery and removal after the clock tree, WC | no negative slack | +570.9 ps and +227.0 ps (BC +732.3 ps and +358.1 ps) | `make pnr-dispatch` |
+| Signal nets routed, router DRC violations, full size | all, none | 201,168 of 201,168, none (166,327 cells synthesized, 200,417 placed) | `make pnr-dispatch` |
+| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +140.5 ps and +448.5 ps | `make pnr-dispatch` |
+| Worst hold slack after routing, WC and BC | no negative slack | +91.6 ps and +34.8 ps, 22,006 hold buffers with a 60 ps margin; inputs +91.6 ps and +156.2 ps, outputs +244.9 ps and +34.8 ps; 0 slew, capacitance and fanout violations | `make pnr-dispatch` |
+| Block reset recovery and removal after routing, WC | no negative slack | +404.9 ps and +162.9 ps (BC +576.3 ps and +190.8 ps) | `make pnr-dispatch` |
 | Routed netlist against the RTL | equivalent | equivalent | `make pnr-dispatch` |
 | Synthesized netlist from X after reset | every control output known | known; `dsp_smoke` passes on the netlist | `make pnr-dispatch` |
+| `time_i`, which the synchronization unit's time base drives, reaches no output through logic | as section 2 of the specification states | 64 bits, 94 registers, no output | `make crossings` |
 
 ## Shared L2
 
@@ -257,7 +261,7 @@ not been laid out, as the known issues list.
 | Directory of sharers, invalidations with the write's `keep` rule, multi-copy atomic writes and atomics | built, tested at the top against L1 models |
 | 8 trackers per bank (fill, invalidate, evict, clean), way reservation, park buffer with chains and re-admission | built, tested at the top and in the bank's testbench |
 | Ten atomics in 32 and 64 bits through the atomic ALU shared with the synchronization unit's memory lanes | built, tested at the top |
-| Output queues with invalidation slots and bank merge, drain handshake with two epochs and a bounded wait after an abandoned drain | built, tested at the top |
+| Output queues with invalidation slots and bank merge, drain handshake on a registered request with two epochs and a bounded wait after an abandoned drain | built, tested at the top |
 | AXI4 master: fills with one ID per tracker, write-back buffers, bus errors | built, tested at the top |
 | Clean-all and flush-all walker, APB registers, counters, error log, interrupt, C register header (`include/sau_l2_regs.h`) | built, tested at the top |
 | Murphi models of the messages and of the bank pipeline | run by `make model` |
@@ -276,29 +280,31 @@ response, every L1 read hit and the memory port in every run.
 | Line response | 4 beats on consecutive cycles | 4 beats on consecutive cycles | `make test` (`l2_line_beats`) |
 | Same-word atomics on a line without sharers, one bank | one per cycle | 96 in 96 cycles | `make test` (`l2_same_word`) |
 | Requests per cycle, 20 saturated ports, resident lines, 3 reads to 1 write or atomic | at least 2.5 | 3.64 | `make test` (`l2_throughput`) |
-| Drain acknowledgment with nothing outstanding | within 2 cycles of the rise | 1 cycle, every port | `make test` (`l2_drain_idle`) |
+| Drain acknowledgment with nothing outstanding | within 2 cycles of the rise | 2 cycles, every port, alone and all together | `make test` (`l2_drain_idle`) |
 | Uncontended miss, last R beat to first response beat | a fixed figure | 9 cycles, every bank and kind | `make test` (`l2_miss_timing`) |
 | Uncontended miss, request handshake to `ARVALID` | the decision's fixed depth (4 cycles) plus at most 3 | 6 cycles in every bank, for every opcode | `make test` (`l2_miss_arvalid`) |
-| Drain after an abandoned drain, port storing every cycle | acknowledged within the bound of the specification, section 8 | acknowledged within the bound in every case (abandoned once, twice, after its flip), for example 53, 44, 45 and 40 cycles after the rise against bounds of 53, 44, 46 and 41 | `make test` (`l2_drain_abandoned_stream`, 4 seeds) |
+| Drain after an abandoned drain, port storing every cycle | acknowledged within the bound of the specification, section 8 | acknowledged within the bound in every case (abandoned once, twice, after its flip), for example 53, 43, 45 and 40 cycles after the rise against bounds of 53, 43, 46 and 40 | `make test` (`l2_drain_abandoned_stream`, 4 seeds) |
+| Drain request falling between clock edges in its rise or flip cycle, with a store of the port in either cycle | the next drains acknowledged after every store of the port and within the bound of section 8 | so in every case (36, 36, 12 and 72 cases on four seeds), 2 to 35 cycles after the rise | `make test` (`l2_drain_fall_between_edges`, 4 runs) |
 | Five to twelve port resets in a row around a request held on a slow read, gaps of 1 to 5 cycles | the old response dropped, the reused tag answered | dropped and answered, at the hit latency of 7 cycles | `make test` (`l2_reset_epochs`, 7 runs) |
 | Port reset | a request taken in the first cycle after it ends | taken | `make test` (`l2_port_reset`) |
-| Top-level runs, among them every design-review case and the six protocol-model counterexamples | all pass | 60 of 60 in the simulator of record and 60 of 60 in Verilator | `make test` (`test-l2`, `test-l2-vl`) |
+| Top-level runs, among them every design-review case and the six protocol-model counterexamples | all pass | 64 of 64 in the simulator of record and 64 of 64 in Verilator | `make test` (`test-l2`, `test-l2-vl`) |
 | Bank testbench, full and formal size | all pass | passes, 1,212,824 checks | `make test` (`l2_bank` unit) |
 | Message model and pipeline model, five runs, the pipeline model following the bank's current stages | no error | no error in any run, 660,592 to 2,545,649 states, 58 to 142 s each | `make model` |
 | One bank at the formal size: a line held by one tracker at most and never performed while its invalidations are outstanding, every admitted request answered exactly once, one port's requests to one line performed in order, a parked request re-admitted within 28 counted cycles while the trackers drain | proved, a bounded proof stating its depth and reaching a fill and an eviction | bounded proofs at 22, 26, 24 and 42 cycles; covers reach a fill at cycle 13 and an eviction at cycle 21 (known issues) | `make formal` |
-| Drain acknowledged only with its epoch empty, drain unit at the formal size | proved | proved unbounded | `make formal` |
+| Drain acknowledged only with its epoch empty and only while the registered request was high, drain unit at the formal size | proved | proved unbounded | `make formal` |
+| `drain_req_i` captured in one register per bit and reaching no output, `drain_ack_o` driven from registers without an asynchronous clear | as section 2 of the specification states | 20 of 20 bits each | `make crossings` |
 | Line and branch coverage of rtl/sau_l2*.sv, the L2's top-level runs with the bank testbench | 90 % each | 99.6 % of lines (1,676 of 1,682) and 99.5 % of branches (751 of 755), the same from the top-level runs alone (known issues) | `make coverage` |
 | The L2's cover points of the test plan | all hit or excluded with a reason | 115 of 115 bins hit, none excluded | `make coverage` |
-| Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | −128.0 ps on the final sources (known issues): trackers −128.0 ps, tag pipeline −56.5 ps, ingress +61.9 ps, responses +49.5 ps, data paths +178.5 ps; the synthesizer's layout estimate meets the clock with 8 ps to spare. Before the timing work −298.4 ps | `make synth` |
-| Cells, full size | none given | 602,316 (139,161 µm²), 97,157 of them registers: responses 266,825, trackers 117,202, ingress 82,247, tag pipelines 66,729, data paths 40,457, memory port 20,891, registers 2,736, drain 1,900, walker 707, top-level glue 2,622 | `make synth` |
-| Planted test bugs caught, the L2's own table (dv/mutants/l2_mutants.tsv) | 30, at most 2 waived | 27 killed, 3 proved equivalent (L03 and L20 by identical full-size netlists, L22 by proof), none waived; every row runs in `make mutants`. L02, L04, L14 and L23 left the table when their lines went, and L31 to L34 were drawn in their place | `make mutants` |
+| Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | −19.6 ps on the final sources (known issues): trackers −19.6 ps at 2 endpoints, memory port +29.4 ps, responses +41.1 ps, ingress +59.8 ps, tag pipelines +92.8 ps, data paths +181.7 ps; the synthesizer's layout estimate meets the clock with 11 ps to spare | `make synth` |
+| Cells, full size | none given | 598,445 (138,978 µm²), 97,177 of them registers: responses 264,205, trackers 116,774, ingress 82,098, tag pipelines 66,568, data paths 40,202, memory port 20,700, registers 2,737, drain 1,959, walker 689, top-level glue 2,513 | `make synth` |
+| Planted test bugs caught, the L2's own table (dv/mutants/l2_mutants.tsv) | 30, at most 2 waived | 27 killed, 3 proved equivalent (L03 and L20 by identical full-size netlists, L22 by proof), none waived; every row runs in `make mutants`. L02, L04, L14, L23 and L32 left the table when their lines went, and L31 to L35 were drawn in their place | `make mutants` |
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| The shared L2 misses 450 MHz at the slow corner on its final sources: −128.0 ps on the netlist before repair (−28.0 ps against the bare period), 11 endpoints in the trackers and 83 in the tag pipelines, on the paths from the trackers' valid bits through the free tracker picks into the loads of the tracker fields, and through the decision into the set state | two attempts were made. The first registered the data hazard hold in the ingress, the park readiness, the invalidation acknowledgments and the set-state writes in the bank, and the response unit's epoch compare; on the bank's own commit the whole L2 met the clock with +23.8 ps to spare and no failing endpoint. The second registered the response unit's write offsets a cycle ahead and tried a copy of the trackers' valid bits for the decision (reverted, no gain). The bank's logic did not change between the runs, yet its worst slack moved from +33.8 ps to −137.2 ps, because synthesis spends on area the slack that its layout estimate calls spare (the estimate meets the clock with 8 ps) and leaves the pick nets, which load every field of two trackers, unbuffered before repair |
-| The L2's response unit is 266,825 cells, mostly the 16-way write select of each of its 160 beat slots | up to four bank responses and an invalidation enter a port's queue in one cycle; area is no target, and the layout has not pointed at the merge |
+| The shared L2 misses 450 MHz at the slow corner on its final sources: −19.6 ps on the netlist before repair (+80.4 ps against the bare period), at 2 endpoints in the trackers, on the path from the trackers' valid bits through the free tracker pick into the tracker fields | two attempts at the bank's timing were made. The bank's logic has not changed since, but the worst slack of the whole L2 has moved between −128.0 ps and +23.8 ps over builds that differ only elsewhere (now the drain unit), because synthesis spends on area the slack that its layout estimate calls spare (the estimate meets the clock with 11 ps) and leaves the pick nets, which load every field of two trackers, unbuffered before repair |
+| The L2's response unit is 264,205 cells, mostly the 16-way write select of each of its 160 beat slots | up to four bank responses and an invalidation enter a port's queue in one cycle; area is no target, and the layout has not pointed at the merge |
 | The shared L2 is not laid out: `make pnr-l2` (full size, 28 macros) is prepared, and its synthesis step and floorplan ran on an earlier state of the RTL (585,885 cells, 28 macros placed, 2.9 GiB), but no full run was made, so the L2 has no release | the full run was to wait until synthesis meets 450 MHz, and the full-size SAU runs took the machine's time |
 | The L2 scoreboard checks each byte against time windows and per-port order, so some orders of overlapping concurrent writes that no later read or atomic contradicts are not checked; the L2 counters are checked at rest and not after port resets | the performing order inside a bank is not observed at the ports |
 | The bank testbench does not predict victim choice or `new_accept_o` exactly | it checks the park-credit limit and that a line is not refilled before its set has seen more lines than ways |
@@ -307,9 +313,11 @@ response, every L1 read hit and the memory port in every run.
 | Coverage of the L2 misses the returns of the data path's response-kind function and two branches that only one set per bank can take | Verilator counts no point on those returns, and the full configuration has 64 sets per bank; the bank testbench reaches the formal size |
 | The elaboration check prints six warnings on lines of the L2 ingress, where unknown queue data or inputs can reach the decoded head flags | they are warnings and the check passes; the head's flags and line have a reset, and the queue data are judged only while valid |
 | Every dispatcher proof takes one launch unit with its queue at the formal size (4 jobs, 2 sources), with the ingress, response unit, monitor and registers replaced by free inputs, and checks accelerator 0 of it | the whole top was not taken into a proof; the properties run as concurrent SVA in every top-level test at full size |
-| The full-size cluster layout misses one figure in each of its two runs: with a hold margin of 20 ps, hold at BC fails by 19.3 ps at 644 registered outputs (4,626 hold buffers); with 60 ps, hold is met at both corners but 5 pins of one rebuffered net reach 333.7 ps against the 320 ps slew limit, and hold repair inserts 99,137 buffers | one virtual clock latency serves both corners, so the outputs' hold at BC is checked against the WC insertion of 489 ps while the BC tree reaches the launching registers after 285 ps to 340 ps; a margin for the outputs alone, or a BC latency from the BC tree, was not tried. Two attempts were made; the settings keep the 60 ps margin |
-| In synthesis the port delays stay on the real clock, not on the virtual clock that the layout uses | synthesis counts port delays from the clock at the registers by its own estimate of the clock tree, and a given latency switches that estimate off; with the virtual clock and no latency the job dispatcher's outputs lost the estimated insertion (−224.2 ps). On the real clock `make synth` gives the figures it gave before (doc/layout.rst, section 2). The synthesis step of the layout runs in doc/layout.rst, section 5, still read the virtual clock without latency |
-| The fabric interface laid out alone at full size is not routed and has no equivalence check; the rest of the fabric build (the core at 32 ports) is not laid out | setup and hold were met after the clock tree (+115.6 ps) without a change to the RTL, but setup repair took the utilization from 40 % to 52 % and global routing overflowed over 98 % of the die, up to 152 %, near the 64-entry table reads behind the 32 virtual ports; one attempt, a second at a lower utilization was not run |
+| The full-size cluster layout misses one figure in each of its two runs: with the repair at global route, hold at BC fails by 28.3 ps at 16 outputs (112,146 hold buffers); without it, hold is met at both corners but one hold buffer on a macro write data net reaches 329.4 ps against the 320 ps slew limit (100,770 hold buffers) | an output's hold at BC is captured at the WC insertion, 170 ps to 210 ps after the BC tree reaches the launching registers, so every output needs hold buffers, and the 60 ps margin that covers them holds for every endpoint; the global route's estimate of the BC tree is 50 ps to 75 ps late, which made the repair at global route trade output hold for setup. The settings keep the second run's (doc/layout.rst, section 5.1) |
+| In synthesis the port delays stay on the real clock, not on the virtual clock that the layout uses | synthesis counts port delays from the clock at the registers by its own estimate of the clock tree, and a given latency switches that estimate off; with the virtual clock and no latency the job dispatcher's outputs lost the estimated insertion (−224.2 ps) (doc/layout.rst, section 2) |
+| The fabric interface laid out alone at full size misses setup at WC by 110.8 ps at 1,245 endpoints (1,090 of them bits of `port_req_o` and `fab_rsp_o`); the rest of the fabric build (the core at 32 ports) is not laid out | the layout constraints give the virtual clock one early latency, the shortest insertion at BC (240 ps), for both corners, so an output's setup at WC is captured 256 ps to 296 ps before the WC tree reaches the neighbours' registers, and the inputs' hold at WC launches as early, which put hold buffer chains before 155 registers; timed with the WC insertion as the early latency, the same layout meets setup at the outputs with +110.3 ps. At 20 % utilization every net routes with no DRC violation and the routed netlist is equivalent; one run was made, because no flow setting removes the cause |
+| The fabric build's synthesis misses the clock by 2.2 ps before repair at 2 endpoints of the fabric interface behind `fab_req_i` | the time base registers, now cleared at a clock edge, moved synthesis's choices across the build; the same sources with the old time base give +3.9 ps. The path is not the time base's, and no attempt at it was made |
+| No simulation splits the capture of a signal that another block's reset moves between clock edges | zero-delay simulation cannot; the rule that each such input reaches one register, or comes from a register without an asynchronous clear, is checked on the netlists by `make crossings`, and `l2_drain_fall_between_edges` checks the L2's accounting for a fall seen at either edge |
 | Gate-level runs have no timing, and `make pnr` runs one cluster test on the netlist | the lock-invariant checker binds into the lock banks, which the flat netlist no longer has |
 | The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of the synchronization unit that `make coverage` reports as missed. The other misses, 6 lines and 4 branches, are the L2's (see the L2 coverage line below) |
 | Coverage exclusions name line numbers, and one of them (the ingress's `event_of` returns) stands for a miscount of the coverage build | the lock bank's release and cancel arms, which every such event reaches, are covered |
