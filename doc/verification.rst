@@ -831,17 +831,17 @@ reaches are listed below.
 
 The figures below were measured by ``make coverage`` in a CI run on a clean
 clone, over the 11 unit benches, the 64 cluster runs, the 20 fabric runs,
-the 42 dispatcher runs and the 60 L2 runs. The last two columns count
+the 42 dispatcher runs and the 64 L2 runs. The last two columns count
 ``rtl/sau_l2*.sv`` alone, first with every run and then with the L2 runs
 alone.
 
 ==========  ==========================  ========================  ========================
 Figure      ``rtl/``                    L2                        L2 runs alone
 ==========  ==========================  ========================  ========================
-Lines       99.8 % (4,248 of 4,255)     99.6 % (1,676 of 1,682)   99.6 % (1,676 of 1,682)
-Branches    99.7 % (1,889 of 1,894)     99.5 % (751 of 755)       99.5 % (751 of 755)
+Lines       99.8 % (4,255 of 4,262)     99.6 % (1,683 of 1,689)   99.6 % (1,683 of 1,689)
+Branches    99.7 % (1,892 of 1,897)     99.5 % (754 of 758)       99.5 % (754 of 758)
 ==========  ==========================  ========================  ========================
 
-All 115 bins of the L2's covergroups are hit, none excluded. The bins
+All 116 bins of the L2's covergroups are hit, none excluded. The bins
 ``l2_queue_cg.four_banks`` and ``l2_walk_cg.clean_x_shared`` are reached
 only by ``l2_cover_four_banks`` and ``l2_cover_walk``.

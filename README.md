@@ -94,9 +94,9 @@ each step are listed in tools/README.rst.
 | Starvation flag after the limit is exceeded | next cycle | next cycle | `make test` (`fairness_basic`, fairness unit test) |
 | Lock invariants at 4 requesters, 4 locks, 4-bit tickets | proved | proved unbounded (k-induction, k = 3) | `make formal` |
 | Planted test bugs caught | 30, at most 2 waived | 29 caught, 1 proved equivalent (M20) | `make mutants` |
-| Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, the shared L2, and the unit testbenches (the L2 bank's and the RAM wrappers' among them) | 90 % | 99.8 % (4,248 of 4,255) | `make coverage` |
-| Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,889 of 1,894) | `make coverage` |
-| Functional cover points of the test plan, all three blocks | all hit or excluded with a reason | 494 of 494 bins hit, 2 excluded | `make coverage` |
+| Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, the shared L2, and the unit testbenches (the L2 bank's and the RAM wrappers' among them) | 90 % | 99.8 % (4,255 of 4,262) | `make coverage` |
+| Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,892 of 1,897) | `make coverage` |
+| Functional cover points of the test plan, all three blocks | all hit or excluded with a reason | 495 of 495 bins hit, 2 excluded | `make coverage` |
 | Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +120.3 ps (+20.3 ps against the period less 100 ps of uncertainty; memory lanes +20.3 ps, drain +143.1 ps) | `make synth` |
 | Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +97.8 ps (−2.2 ps against the period less 100 ps, at 2 endpoints of the fabric interface behind `fab_req_i`; known issues) | `make synth` |
 | Cells, full cluster build | none given | 538,625 (86,376 µm²) | `make synth` |
@@ -119,7 +119,7 @@ each step are listed in tools/README.rst.
 | Layout run time and peak memory, full size | within an hour and the machine's memory | 7 min 54 s and 8.5 GiB, 4 threads on shared cores | `make pnr-full` |
 | Fabric interface alone at full size | every net routed, no negative slack, equivalent to its RTL | 309,350 cells; 507,604 of 507,604 nets routed, no DRC violation, equivalent; setup at WC −110.8 ps at 1,245 endpoints (known issues), at BC +477.9 ps; hold +74.4 ps and +13.9 ps, inputs' hold +95.4 ps and +166.7 ps, `rst_ni` removal +248.1 ps and +236.3 ps | `make pnr-fabric` |
 | Signals from the other blocks: `drain_ack_i` reaches no output through logic, `time_o` comes from registers without an asynchronous clear | as section 2.1 of the specification states | both builds, every bit | `make crossings` |
-| CI run on 8 cores, all three blocks | about half an hour | 1,150 s (19.2 min) on a clean clone, every step passing: lint 64 s, elab 7 s, test 1,068 s, coverage 12 s, formal 320 s, mutants 1,118 s, in three chains at once | `bash .ci/run` |
+| CI run on 8 cores, all three blocks | about half an hour | 515 s (8.6 min) on a clean clone, every step passing: lint 24 s, elab 2 s, test 478 s, coverage 6 s, formal 97 s, mutants 495 s, in three chains at once | `bash .ci/run` |
 
 Synthesis is run with 100 ps of setup uncertainty on the ideal clock, which
 stands in for the clock tree and keeps a margin. Slack against the bare
@@ -293,8 +293,8 @@ response, every L1 read hit and the memory port in every run.
 | One bank at the formal size: a line held by one tracker at most and never performed while its invalidations are outstanding, every admitted request answered exactly once, one port's requests to one line performed in order, a parked request re-admitted within 28 counted cycles while the trackers drain | proved, a bounded proof stating its depth and reaching a fill and an eviction | bounded proofs at 22, 26, 24 and 42 cycles; covers reach a fill at cycle 13 and an eviction at cycle 21 (known issues) | `make formal` |
 | Drain acknowledged only with its epoch empty and only while the registered request was high, drain unit at the formal size | proved | proved unbounded | `make formal` |
 | `drain_req_i` captured in one register per bit and reaching no output, `drain_ack_o` driven from registers without an asynchronous clear | as section 2 of the specification states | 20 of 20 bits each | `make crossings` |
-| Line and branch coverage of rtl/sau_l2*.sv, the L2's top-level runs with the bank testbench | 90 % each | 99.6 % of lines (1,676 of 1,682) and 99.5 % of branches (751 of 755), the same from the top-level runs alone (known issues) | `make coverage` |
-| The L2's cover points of the test plan | all hit or excluded with a reason | 115 of 115 bins hit, none excluded | `make coverage` |
+| Line and branch coverage of rtl/sau_l2*.sv, the L2's top-level runs with the bank testbench | 90 % each | 99.6 % of lines (1,683 of 1,689) and 99.5 % of branches (754 of 758), the same from the top-level runs alone (known issues) | `make coverage` |
+| The L2's cover points of the test plan | all hit or excluded with a reason | 116 of 116 bins hit, none excluded | `make coverage` |
 | Worst setup slack, slow corner, netlist before repair | no negative slack at 2.222 ns | −19.6 ps on the final sources (known issues): trackers −19.6 ps at 2 endpoints, memory port +29.4 ps, responses +41.1 ps, ingress +59.8 ps, tag pipelines +92.8 ps, data paths +181.7 ps; the synthesizer's layout estimate meets the clock with 11 ps to spare | `make synth` |
 | Cells, full size | none given | 598,445 (138,978 µm²), 97,177 of them registers: responses 264,205, trackers 116,774, ingress 82,098, tag pipelines 66,568, data paths 40,202, memory port 20,700, registers 2,737, drain 1,959, walker 689, top-level glue 2,513 | `make synth` |
 | Planted test bugs caught, the L2's own table (dv/mutants/l2_mutants.tsv) | 30, at most 2 waived | 27 killed, 3 proved equivalent (L03 and L20 by identical full-size netlists, L22 by proof), none waived; every row runs in `make mutants`. L02, L04, L14, L23 and L32 left the table when their lines went, and L31 to L35 were drawn in their place | `make mutants` |
