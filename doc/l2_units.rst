@@ -417,27 +417,26 @@ Lint of the L2 build                           no warning from either tool
 Elaboration check of the L2 build              passed
 Bank testbench, full and formal size           1,212,824 checks passed, none failed
 Bank testbench, Verilator                      1,207,260 checks passed, none failed
-Top-level tests, simulator of record           60 runs passed, none failed
-Top-level tests, Verilator                     60 runs passed, none failed
+Top-level tests, simulator of record           64 runs passed, none failed
+Top-level tests, Verilator                     64 runs passed, none failed
 =============================================  ==========================================================
 
 The synthesis report gives the worst setup slack of each bank unit below, on
 the ideal clock of 2,222 ps with its 100 ps of setup uncertainty and before
-any repair. The layout estimate meets the clock with 2 to 8 ps to spare in
+any repair. The layout estimate meets the clock with 2 to 11 ps to spare in
 every run.
 
 =================  =================  =================  ==========================================================
-Unit               Bank sources       Final sources      Worst path on the final sources
+Unit               Bank sources       Current sources    Worst path on the current sources
 =================  =================  =================  ==========================================================
-``u_tag``          +67.7 ps           −56.5 ps           tracker valid, through the decision, into the set state
-``u_track``        +33.8 ps           −128.0 ps          tracker valid, through the free tracker picks, into the loads of the tracker fields
-``u_data``         +60.5 ps           +178.5 ps          chunk offset, through the ALU, into ``write_line_q``
+``u_tag``          +67.7 ps           +92.8 ps           tracker valid, through the decision, into the tracker take
+``u_track``        +33.8 ps           −19.6 ps           tracker valid, through the free tracker picks, into the loads of the tracker fields
+``u_data``         +60.5 ps           +181.7 ps          chunk offset, through the ALU, into ``write_line_q``
 =================  =================  =================  ==========================================================
 
-The first column is the bank's own commit, the second the final sources
-with the response unit's registered write offsets and the constraints that
-keep the port budgets on the real clock in synthesis. The bank's logic is
-the same in both. Synthesis spends on area the slack that it expects to be
+The first column is the bank's own commit, the second the current sources
+(``make synth``). The bank's logic is the same in both, and an earlier build
+of the same bank logic gave −56.5 ps and −128.0 ps. Synthesis spends on area the slack that it expects to be
 spare by its layout estimate, and leaves the nets of the free tracker picks,
 which load every field of two trackers, unbuffered before repair. The
 deepest logic of the bank is the decision itself, from the tracker and set
