@@ -223,7 +223,11 @@ Port                Dir    Type                        Meaning
 ``sau_timebase`` takes ``frame_pulse_i`` and drives ``time_o`` (64 bits),
 ``reload_o`` (high in the cycle after a pulse) and ``old_frame_o`` (the
 frame number of the pulse cycle). Both frame increments start from
-registers and are built as prefix trees, so the 41-bit carry never ripples. ``sau_doorbell`` takes ``db_op_i``
+registers and are built as prefix trees, so the 41-bit carry never ripples.
+The count registers have no asynchronous clear. The block reset clears them
+at the first clock edge at which ``rst_ni`` is low, so ``time_o``, which the
+job dispatcher samples in several registers, changes only at clock edges.
+``sau_doorbell`` takes ``db_op_i``
 (``sau_db_op_t``, registered at the end of ``a``), ``time_i``, ``reload_i``,
 ``old_frame_i`` and ``in_reset_i[N]``, and drives ``db_rsp_o``
 (``sau_result_t``, ``a + 2``) and ``irq_o`` (one per core).
