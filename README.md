@@ -311,7 +311,7 @@ response, every L1 read hit and the memory port in every run.
 | No L2 Murphi run has two cores, the accelerator and three addresses at once, and neither model covers error responses, bus errors, port resets, the drain or the walker; the pipeline model treats `WRITE` as an atomic and has one set | larger runs did not finish in five minutes; the L2 specification section 13 lists what each run leaves out; the pipeline model forwards every decision's values at once instead of through the decision register, which gives each decision the same view |
 | The L2 bank checks of `make formal` are bounded (22, 26, 24 and 42 cycles), their registers without a reset start at zero, and the re-admission bound counts only cycles without a new request or walker step | property-directed reachability on the line and answer checks was stopped undecided after 8 and 11 minutes, and k-induction of the tracker check failed its step at 6 without invariants on the tag and tracker internals; the bounds were set to stay under the run time-out. The drain check is proved unbounded |
 | Coverage of the L2 misses the returns of the data path's response-kind function and two branches that only one set per bank can take | Verilator counts no point on those returns, and the full configuration has 64 sets per bank; the bank testbench reaches the formal size |
-| The elaboration check prints one warning on a line of the L2 ingress, where unknown queue data or inputs can reach the decoded head flags | they are warnings and the check passes; the head's flags and line have a reset, and the queue data are judged only while valid |
+| The elaboration check prints one warning, on the line of the L2 ingress where a port's reset epoch advances, because an unknown port reset input could reach it | it is a warning and the check passes; the epoch register has a reset, and the port resets are inputs that must be known at every clock edge |
 | Every dispatcher proof takes one launch unit with its queue at the formal size (4 jobs, 2 sources), with the ingress, response unit, monitor and registers replaced by free inputs, and checks accelerator 0 of it | the whole top was not taken into a proof; the properties run as concurrent SVA in every top-level test at full size |
 | The full-size cluster layout misses one figure in each of its two runs: with the repair at global route, hold at BC fails by 28.3 ps at 16 outputs (112,146 hold buffers); without it, hold is met at both corners but one hold buffer on a macro write data net reaches 329.4 ps against the 320 ps slew limit (100,770 hold buffers) | an output's hold at BC is captured at the WC insertion, 170 ps to 210 ps after the BC tree reaches the launching registers, so every output needs hold buffers, and the 60 ps margin that covers them holds for every endpoint; the global route's estimate of the BC tree is 50 ps to 75 ps late, which made the repair at global route trade output hold for setup. The settings keep the second run's (doc/layout.rst, section 5.1) |
 | In synthesis the port delays stay on the real clock, not on the virtual clock that the layout uses | synthesis counts port delays from the clock at the registers by its own estimate of the clock tree, and a given latency switches that estimate off; with the virtual clock and no latency the job dispatcher's outputs lost the estimated insertion (−224.2 ps) (doc/layout.rst, section 2) |
