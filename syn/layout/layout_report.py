@@ -18,7 +18,7 @@ SLACK = re.compile(
     r"^slack (\S+)\s+(setup|hold)\s+worst\s+(\S+)\s+total\s+(\S+)\s+"
     r"failing\s+(\d+)\s+endpoints\s+(\d+)$")
 RESET = re.compile(r"^reset (\S+)\s+(recovery|removal)\s+worst\s+(\S+)\s+endpoints\s+(\d+)$")
-PORT = re.compile(r"^port (\S+)\s+(inputs|outputs)\s+hold\s+worst\s+(\S+)\s+failing\s+(\d+)\s+endpoints\s+(\d+)$")
+PORT = re.compile(r"^port (\S+)\s+(inputs|outputs)\s+hold\s+worst\s+(\S+)\s+failing\s+\d+\s+endpoints\s+\d+$")
 RULES = re.compile(r"^drv slew (\d+) capacitance (\d+) fanout (\d+)$")
 NETS = re.compile(r"^nets signal (\d+) routed (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"^cells (\d+) macros (\d+) area (\S+)$")
@@ -64,7 +64,7 @@ def read_signoff(path):
         elif match := RESET.match(line):
             reset[(match.group(1), match.group(2))] = (float(match.group(3)), int(match.group(4)))
         elif match := PORT.match(line):
-            port[(match.group(1), match.group(2))] = (float(match.group(3)), int(match.group(4)))
+            port[(match.group(1), match.group(2))] = float(match.group(3))
         elif match := RULES.match(line):
             rules = tuple(int(value) for value in match.groups())
         elif match := NETS.match(line):
@@ -182,7 +182,7 @@ def collect(args):
         rows.append((f"worst hold slack {corner} (ps)", worst, "0 or more", worst >= 0))
         rows.append((f"hold TNS {corner} (ps)", total, "0", total == 0))
         for side in ("inputs", "outputs"):
-            worst, failing = port[(corner, side)]
+            worst = port[(corner, side)]
             rows.append((f"{side} hold slack {corner} (ps)", worst, "0 or more", worst >= 0))
         for side in ("recovery", "removal"):
             worst, count = reset[(corner, side)]
