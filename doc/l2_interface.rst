@@ -561,7 +561,9 @@ acknowledgment is high in ``t + 2``.
 The acknowledgment of cycle ``c`` is decided in ``c − 1`` from the registered
 request, so it is high only if the request was high in every cycle from
 ``t`` to ``c − 2``. It can therefore be high in the first two cycles in which
-the request is low, and the synchronization unit ignores it there. A drain
+the request is low, and the synchronization unit ignores it there. A
+request that falls without an acknowledgment must stay low for at least two
+cycles, and an acknowledgment in them belongs to the abandoned drain. A drain
 whose request falls before its acknowledgment is decided is abandoned. Its
 old epoch may still hold requests, and the next drain keeps the current
 epoch until they have left. No handshake joins that epoch meanwhile, so the
