@@ -26,6 +26,8 @@ WALL = re.compile(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)$"
 PEAK = re.compile(r"^\s*Maximum resident set size \(kbytes\): (\d+)$")
 HOLD_BUFFERS = re.compile(r"RSZ-0032\] Inserted (\d+) hold buffers")
 INSERTION = re.compile(r"^\s*(\S+)\s+(\S+)\s+latency$")
+LATENCY_SOURCE = re.compile(r"^latency from (tree|constraints)$")
+LATENCY = re.compile(r"^latency (\S+)\s+early\s+(\S+)\s+late\s+(\S+)$")
 
 
 class ReportError(Exception):
@@ -53,8 +55,8 @@ def count_cells(netlist):
 
 
 def read_signoff(path):
-    slack, reset, port = {}, {}, {}
-    rules = nets = cells = None
+    slack, reset, port, latency = {}, {}, {}, {}
+    rules = nets = cells = source = None
     for line in read_text(path).splitlines():
         line = line.strip()
         if not line:
@@ -65,6 +67,10 @@ def read_signoff(path):
             reset[(match.group(1), match.group(2))] = (float(match.group(3)), int(match.group(4)))
         elif match := PORT.match(line):
             port[(match.group(1), match.group(2))] = float(match.group(3))
+        elif match := LATENCY_SOURCE.match(line):
+            source = match.group(1)
+        elif match := LATENCY.match(line):
+            latency[match.group(1)] = (float(match.group(2)), float(match.group(3)))
         elif match := RULES.match(line):
             rules = tuple(int(value) for value in match.groups())
         elif match := NETS.match(line):
@@ -73,7 +79,11 @@ def read_signoff(path):
             cells = (int(match.group(1)), int(match.group(2)), float(match.group(3)))
         else:
             raise ReportError(f"{path}: unparsed line '{line}'")
+    if source is None:
+        raise ReportError(f"{path}: no line on the source of the latencies")
     for corner in CORNERS:
+        if source == "tree" and corner not in latency:
+            raise ReportError(f"{path}: no tree latency at corner {corner}")
         for side in ("setup", "hold"):
             if (corner, side) not in slack:
                 raise ReportError(f"{path}: no {side} slack at corner {corner}")
@@ -86,7 +96,7 @@ def read_signoff(path):
     for name, value in (("design rule", rules), ("net", nets), ("cell", cells)):
         if value is None:
             raise ReportError(f"{path}: no {name} line")
-    return slack, reset, port, rules, nets, cells
+    return slack, reset, port, latency, rules, nets, cells
 
 
 def read_usage(path):
@@ -146,7 +156,7 @@ def read_metric(path, key):
 # ============================================================================
 def collect(args):
     reports, logs, results = Path(args.reports), Path(args.logs), Path(args.results)
-    slack, reset, port, rules, nets, cells = read_signoff(reports / "6_signoff.rpt")
+    slack, reset, port, latency, rules, nets, cells = read_signoff(reports / "6_signoff.rpt")
     drc = int(read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     synthesized = count_cells(results / "1_2_yosys.v")
 
@@ -174,6 +184,10 @@ def collect(args):
     for corner in CORNERS:
         rows.append((f"clock insertion {corner} (ps)",
                      f"{insertion[corner][0]:.1f}-{insertion[corner][1]:.1f}", "", True))
+    for corner in CORNERS:
+        if corner in latency:
+            rows.append((f"virtual clock latency {corner} (ps)",
+                         f"{latency[corner][0]:.1f}-{latency[corner][1]:.1f}", "", True))
     for corner in CORNERS:
         worst, total = slack[(corner, "setup")]
         rows.append((f"worst setup slack {corner} (ps)", worst, "0 or more", worst >= 0))

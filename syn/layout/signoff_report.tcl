@@ -31,43 +31,51 @@ proc endpoint_slack {corner delay args} {
   return [list $worst $total $failing [llength $ends]]
 }
 
-# ============================================================================
-# Setup and hold
-# ============================================================================
-foreach corner $::env(CORNERS) {
-  foreach {side delay} {setup max hold min} {
-    lassign [endpoint_slack $corner $delay] worst total failing count
-    puts $channel [format "slack %-3s %-5s worst %10.2f total %12.2f failing %6d endpoints %6d" \
-                     $corner $side $worst $total $failing $count]
-  }
-}
-
-# ============================================================================
-# Ports
-# ============================================================================
-# Hold of the paths from the data inputs, launched at the virtual clock's
-# early latency, and of the paths into the outputs, captured at its late
-# latency
+# Data inputs for the port hold lines
 set data_inputs {}
 foreach port [all_inputs] {
   if {[get_full_name $port] ni {clk_i rst_ni}} {
     lappend data_inputs $port
   }
 }
+
+# ============================================================================
+# Corners
+# ============================================================================
+# Tops whose settings export LAYOUT_CORNER_LATENCY time each corner's ports
+# from that corner's routed tree, and the latency line gives the values.
+# The others keep the latencies of their constraints for both corners.
+if {[info exists ::env(LAYOUT_CORNER_LATENCY)]} {
+  source [file join [file dirname [info script]] tree_latency.tcl]
+  puts $channel "latency from tree"
+} else {
+  puts $channel "latency from constraints"
+}
+
 foreach corner $::env(CORNERS) {
+  if {[info exists ::env(LAYOUT_CORNER_LATENCY)]} {
+    lassign [set_tree_latency $corner] early late
+    puts $channel [format "latency %-3s early %10.2f late %10.2f" $corner $early $late]
+  }
+
+  # Setup and hold
+  foreach {side delay} {setup max hold min} {
+    lassign [endpoint_slack $corner $delay] worst total failing count
+    puts $channel [format "slack %-3s %-5s worst %10.2f total %12.2f failing %6d endpoints %6d" \
+                     $corner $side $worst $total $failing $count]
+  }
+
+  # Hold of the paths from the data inputs, launched at the virtual clock's
+  # early latency, and of the paths into the outputs, captured at its late
+  # latency
   foreach {side selection} [list inputs [list -from $data_inputs] outputs [list -to [all_outputs]]] {
     lassign [endpoint_slack $corner min {*}$selection] worst total failing count
     puts $channel [format "port %-3s %-7s hold worst %10.2f failing %6d endpoints %6d" \
                      $corner $side $worst $failing $count]
   }
-}
 
-# ============================================================================
-# Reset release
-# ============================================================================
-# Paths from rst_ni end at the clear and set pins of the flops, so the late
-# side is recovery and the early side removal.
-foreach corner $::env(CORNERS) {
+  # Paths from rst_ni end at the clear and set pins of the flops, so the
+  # late side is recovery and the early side removal.
   foreach {side delay} {recovery max removal min} {
     lassign [endpoint_slack $corner $delay -from [get_ports rst_ni]] worst total failing count
     puts $channel [format "reset %-3s %-8s worst %10.2f endpoints %6d" $corner $side $worst $count]
