@@ -151,13 +151,20 @@ concurrent assertions of a unit are given by unit and count.
      - ``sau_regs`` (10)
    * - Fabric channels (sections 8.1, 8.2)
      - ``fab_smoke``, ``fab_order``, ``fab_full``, ``fab_backpressure``,
-       ``fab_tag_reuse``, ``fab_random``, ``fab_bins``; fabric interface unit
-       test
+       ``fab_tag_reuse``, ``fab_random``, ``fab_bins``, ``fab_alloc_overlap``;
+       fabric interface unit test
      - ``fab_table_cg``, ``fab_order_cg``, ``fab_stall_cg``,
        ``fab_source_cg.tag_reuse``
      - ``sau_fabric_if`` (10), ``sau_fabric`` (2)
+   * - Allocation of a table entry while another entry's response arrives
+       or waits on the channel (sections 8.1 to 8.3)
+     - ``fab_alloc_overlap``, with the second request 1 to 16 cycles after
+       the first, its source in reset across the handshake or the channel
+       stalled for 1 to 6 cycles
+     - ``fab_source_cg.discard``, ``fab_stall_cg``
+     - ``sau_fabric_if`` (10)
    * - Source reset (section 8.3)
-     - ``fab_reset``; fabric interface unit test
+     - ``fab_reset``, ``fab_alloc_overlap``; fabric interface unit test
      - ``fab_source_cg``
      - ``sau_fabric_if`` (10)
 

@@ -2351,6 +2351,7 @@ package sau_fab_env_pkg;
 
   `include "sau_fab_tests_bins.svh"
   `include "sau_fab_tests_cover.svh"
+  `include "sau_fab_tests_alloc.svh"
 
   // ==========================================================================
   // Test selection
@@ -2365,6 +2366,7 @@ package sau_fab_env_pkg;
     test_fab_random       random;
     test_fab_bins         fab_bins;
     test_fab_held_completion held_completion;
+    test_fab_alloc_overlap   alloc_overlap;
     case (name)
       "fab_smoke":        begin smoke = new(env);        return smoke;        end
       "fab_order":        begin order = new(env);        return order;        end
@@ -2375,6 +2377,7 @@ package sau_fab_env_pkg;
       "fab_random":       begin random = new(env);       return random;       end
       "fab_bins":         begin fab_bins = new(env);     return fab_bins;     end
       "fab_held_completion": begin held_completion = new(env); return held_completion; end
+      "fab_alloc_overlap":   begin alloc_overlap = new(env);   return alloc_overlap;   end
       default:            return null;
     endcase
   endfunction
