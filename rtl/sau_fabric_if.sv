@@ -125,8 +125,9 @@ module sau_fabric_if
   logic         [ Depth-1:0]              entry_free;
   logic         [ Depth-1:0]              alloc_onehot;
   logic         [EntryW-1:0]              alloc_entry;
+  logic         [ Depth-1:0]              entry_load;
   logic                                   req_accept;
-  logic                                   alloc;
+  logic                                   source_on;
 
   always_comb begin
     for (int unsigned e = 0; e < Depth; e++) begin
@@ -147,7 +148,13 @@ module sau_fabric_if
   assign req_accept      = fab_req_valid_i && fab_req_ready_o;
 
   // A request of a source in reset is taken and dropped
-  assign alloc           = req_accept && !source_off[fab_req_i.source];
+  assign source_on       = !source_off[fab_req_i.source];
+
+  // Entry loads
+  // Only the entry state waits for the source's reset flag. A dropped request
+  // still loads the lowest free entry, which stays free, and still moves its
+  // source's list, which the reset clears in the same cycle.
+  assign entry_load      = {Depth{fab_req_valid_i && running_q}} & alloc_onehot;
 
   // ==========================================================================
   // Per-source order
@@ -167,7 +174,7 @@ module sau_fabric_if
   logic [NumReq-1:0]             issue_valid_d;
   logic [NumReq-1:0][EntryW-1:0] issue_d;
 
-  logic [NumReq-1:0]             alloc_here;
+  logic [NumReq-1:0]             accept_here;
   logic [NumReq-1:0]             take;
   logic [NumReq-1:0]             done;
   logic [NumReq-1:0][ Depth-1:0] take_hit;
@@ -175,11 +182,11 @@ module sau_fabric_if
 
   always_comb begin
     for (int unsigned s = 0; s < NumReq; s++) begin
-      alloc_here[s] = alloc && (fab_req_i.source == SourceW'(s));
-      take[s]       = port_valid_o[s] && port_ready_i[s];
-      done[s]       = port_rsp_valid_i[s];
-      take_hit[s]   = take[s] ? (Depth'(1) << issue_q[s]) : '0;
-      done_hit[s]   = done[s] ? (Depth'(1) << retire_q[s]) : '0;
+      accept_here[s] = req_accept && (fab_req_i.source == SourceW'(s));
+      take[s]        = port_valid_o[s] && port_ready_i[s];
+      done[s]        = port_rsp_valid_i[s];
+      take_hit[s]    = take[s] ? (Depth'(1) << issue_q[s]) : '0;
+      done_hit[s]    = done[s] ? (Depth'(1) << retire_q[s]) : '0;
     end
   end
 
@@ -191,7 +198,7 @@ module sau_fabric_if
       issue_last       = issue_q[s] == tail_q[s];
       retire_last      = retire_q[s] == tail_q[s];
 
-      tail_d[s]        = alloc_here[s] ? alloc_entry : tail_q[s];
+      tail_d[s]        = accept_here[s] ? alloc_entry : tail_q[s];
       list_valid_d[s]  = list_valid_q[s];
       retire_d[s]      = retire_q[s];
       issue_valid_d[s] = issue_valid_q[s];
@@ -199,7 +206,7 @@ module sau_fabric_if
 
       // Front leaves with its response
       if (!list_valid_q[s] || (done[s] && retire_last)) begin
-        list_valid_d[s] = alloc_here[s];
+        list_valid_d[s] = accept_here[s];
         retire_d[s]     = alloc_entry;
       end else if (done[s]) begin
         retire_d[s] = entry_next_q[retire_q[s]];
@@ -209,7 +216,7 @@ module sau_fabric_if
       if (issue_valid_q[s] && take[s] && !issue_last) begin
         issue_d[s] = entry_next_q[issue_q[s]];
       end else if (!issue_valid_q[s] || take[s]) begin
-        issue_valid_d[s] = alloc_here[s];
+        issue_valid_d[s] = accept_here[s];
         issue_d[s]       = alloc_entry;
       end
 
@@ -509,7 +516,7 @@ module sau_fabric_if
       entry_off_q <= '1;
     end else begin
       for (int unsigned e = 0; e < Depth; e++) begin
-        if (alloc && alloc_onehot[e]) begin
+        if (entry_load[e]) begin
           entry_off_q[e] <= source_off_next[fab_req_i.source];
         end else begin
           entry_off_q[e] <= source_off_next[entry_source_q[e]];
@@ -526,8 +533,8 @@ module sau_fabric_if
     end else begin
       for (int unsigned e = 0; e < Depth; e++) begin
         if (entry_free[e]) begin
-          if (alloc && alloc_onehot[e]) begin
-            entry_state_q[e]  <= ENT_QUEUED;
+          if (entry_load[e]) begin
+            entry_state_q[e]  <= source_on ? ENT_QUEUED : ENT_FREE;
             entry_source_q[e] <= fab_req_i.source;
           end
         end else if (entry_flush[e] || entry_sent[e]) begin
@@ -540,7 +547,7 @@ module sau_fabric_if
       end
 
       // Link from the source's newest entry
-      if (alloc && list_valid_q[fab_req_i.source]) begin
+      if ((accept_here & list_valid_q) != '0) begin
         entry_next_q[tail_q[fab_req_i.source]] <= alloc_entry;
       end
     end
@@ -550,9 +557,11 @@ module sau_fabric_if
   // response data reuses its flops.
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < Depth; e++) begin
-      if (alloc && alloc_onehot[e]) begin
-        entry_tag_q[e] <= fab_req_i.tag;
-        entry_req_q[e] <= fab_req_i.req;
+      if (entry_free[e]) begin
+        if (entry_load[e]) begin
+          entry_tag_q[e] <= fab_req_i.tag;
+          entry_req_q[e] <= fab_req_i.req;
+        end
       end else if (done_mark[e]) begin
         entry_status_q[e]   <= port_rsp_i[entry_source_q[e]].status;
         entry_req_q[e].data <= port_rsp_i[entry_source_q[e]].data;
@@ -569,7 +578,7 @@ module sau_fabric_if
 
   default disable iff (!rst_ni);
 
-  assert property (alloc |-> entry_state_q[alloc_entry] == ENT_FREE)
+  assert property (req_accept |-> entry_state_q[alloc_entry] == ENT_FREE)
   else $error("table entry allocated twice");
 
   assert property (fab_req_ready_o |-> $onehot(alloc_onehot))
