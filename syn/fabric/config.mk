@@ -29,4 +29,11 @@ export HOLD_SLACK_MARGIN = 20
 export SLEW_MARGIN       = 20
 export CAP_MARGIN        = 20
 
+# ============================================================================
+# Port timing
+# ============================================================================
+# Each corner's ports are timed from that corner's own clock tree, so an
+# output's setup at WC is captured at the WC insertion.
+export LAYOUT_CORNER_LATENCY = 1
+
 include $(FABRIC_LAYOUT)../layout/asap7.mk

@@ -9,11 +9,15 @@
 # ASAP7 libraries count time in picoseconds
 set clock_period 2222
 
-# Insertion delay of the clock tree, rising edge, from the clock tree report
-# of the last fabric interface layout (make pnr-fabric): the longest at WC
-# for the late side and the shortest at BC for the early side
-set insertion_late  461
-set insertion_early 240
+# Insertion delay of the clock tree at WC, rising edge, from the clock tree
+# report of the previous fabric interface layout (make pnr-fabric): the
+# longest for the late side and the shortest for the early side. These are
+# the layout's estimate until its own tree is built. From clock tree
+# synthesis on the flow takes the new tree's insertion at WC, and sign-off
+# times each corner from its own routed tree (layout settings export
+# LAYOUT_CORNER_LATENCY).
+set insertion_late  536
+set insertion_early 496
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
