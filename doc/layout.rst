@@ -21,7 +21,8 @@ not laid out at the fabric size. Its units are those of the cluster build at
 32 virtual ports instead of 20 requesters, with shallower port queues. The
 paths between the interface and the core are timed in the layout only
 against the port budgets of section 2, and whole, before layout, by
-``make synth``.
+``make synth``, which gives the fabric build a worst slack of −19.8 ps
+before repair, at endpoints of the core (section 7).
 
 The job dispatcher is laid out whole, at full size. So is the shared L2
 (``L2FullCfg``), with 28 macros: per bank one ``fakeram7_64x256`` tag
@@ -35,7 +36,7 @@ Target            Top                 Size         Macros  Cells (synthesis)
 ================  ==================  ===========  ======  ================
 ``pnr``           sau_cluster_layout  layout size  2       35,003
 ``pnr-full``      sau_cluster         full         32      531,057
-``pnr-fabric``    sau_fabric_if       full         none    309,350
+``pnr-fabric``    sau_fabric_if       full         none    308,878
 ``pnr-dispatch``  sau_dispatch        full         none    166,327
 ``pnr-l2``        sau_l2              full         28      585,885
 ================  ==================  ===========  ======  ================
@@ -66,11 +67,13 @@ grants and the advance holds that face the core.
 The neighbours' registers hang on the same cluster clock tree as those of
 the block. The port delays are therefore taken against a virtual copy of
 the clock (``clk_virtual``), whose latency in the layout is the insertion
-delay of the tree: the longest at WC for the late side and the shortest at
-BC for the early side. Until the tree is built, ``clk_i`` is
-ideal and takes the longest insertion as its latency, so register and input
-paths time as they would without latency. After clock tree synthesis the
-flow propagates ``clk_i`` and its own latency no longer counts.
+delay of the tree. STA takes the early latency for the launch of an input's
+hold and removal checks and for the capture of an output's setup check, and
+the late latency for the launch of an input's setup and recovery checks and
+for the capture of an output's hold check. Until the tree is built,
+``clk_i`` is ideal and takes the late latency as its own, so register and
+input paths time as they would without latency. After clock tree synthesis
+the flow propagates ``clk_i`` and its own latency no longer counts.
 
 Synthesis builds its own estimate of the clock tree and counts port delays
 from the clock at the registers, so the latencies, and the port delays on
@@ -83,26 +86,37 @@ with no latency gave the outputs the estimated insertion less (job
 dispatcher −224.2 ps). The layout steps read the constraints as described
 above.
 
-The insertion delays in the constraints are listed below with their
-source, beside the insertion of the tree that the run of section 5 built
-under them (shortest at BC, longest at WC, from its clock tree report).
+The fabric interface times each corner from its own tree, because its
+settings export ``LAYOUT_CORNER_LATENCY``. Until the tree is built, its
+constraints take the insertion at WC of the previous run's tree, 496 ps as
+the early latency and 536 ps as the late one. Once clock tree synthesis has
+built the tree, the flow sets the two latencies to the shortest and longest
+insertion of the new tree at WC, where setup is repaired. Sign-off sets
+them, corner by corner, to the shortest and longest insertion of the routed
+tree at that corner, so each corner's port checks count from the tree that
+is signed off.
+
+The other tops give the virtual clock one pair of latencies for both
+corners, the longest insertion at WC as the late latency and the shortest at
+BC as the early one, read from an earlier run's tree. An output's setup at
+WC is therefore captured at the BC insertion, and its hold at BC at the WC
+insertion. These latencies are listed below with their source, beside the
+insertion of the tree that the run of section 5 built under them (shortest
+at BC, longest at WC, from its clock tree report after clock tree
+synthesis).
 
 ================  =========  ========  ===============================  ===============
 Target            Early, BC  Late, WC  Source                           Tree built
 ================  =========  ========  ===============================  ===============
 ``pnr``           105 ps     203 ps    first ``make pnr`` of section 5  102 ps, 200 ps
 ``pnr-full``      256 ps     455 ps    first ``make pnr-full``          245 ps, 449 ps
-``pnr-fabric``    240 ps     461 ps    earlier ``make pnr-fabric``      289 ps, 536 ps
 ``pnr-dispatch``  172 ps     326 ps    first ``make pnr-dispatch``      171 ps, 328 ps
 ``pnr-l2``        245 ps     449 ps    estimate, the full-size cluster  not built
 ================  =========  ========  ===============================  ===============
 
-STA takes the early latency for the launch of an input's hold and removal
-checks and for the capture of an output's setup check, and the late latency
-for the launch of an input's setup and recovery checks and for the capture
-of an output's hold check, at both corners. An output's setup at WC is
-therefore captured at the BC insertion, and its hold at BC at the WC
-insertion.
+The routed tree can reach the registers sooner than the tree after clock
+tree synthesis. At the layout size the routed tree at BC reaches the first
+register after 95.2 ps, against the early latency of 105 ps (section 7).
 
 The requester resets (``req_rst_ni``) are sampled as data and are timed as
 data inputs. The block reset (``rst_ni``) is asserted asynchronously. Its
@@ -127,6 +141,7 @@ Hold margin             10 ps        60 ps     20 ps     60 ps     20 ps
 Slew and cap. margin    none         20 %      20 %      none      20 %
 Pins on the right edge  allowed      none      allowed   allowed   none
 Repair at global route  yes          no        yes       yes       yes
+Ports timed per corner  no           no        yes       no        no
 ======================  ===========  ========  ========  ========  ========
 
 The macro's hold time of 50 ps is a slow-corner figure that holds at BC as
@@ -214,7 +229,11 @@ the flow runs: the reset timing before clock tree synthesis, a report of
 the tree's insertion delay at both corners once it is built, and the
 sign-off report after the final stage. The same include exports
 ``LAYOUT_CLOCK_LATENCY``, which gives the constraints their latencies
-(section 2). The report script (``layout_report.py``) reads these reports
+(section 2). Where the settings also export ``LAYOUT_CORNER_LATENCY``, the
+insertion script sets the latencies from the new tree at WC, and the
+sign-off report times each corner from its own routed tree and gives the
+latencies that it used. The sign-off report states either way where its
+latencies came from. The report script (``layout_report.py``) reads these reports
 and the flow's logs, checks each figure against its target, and lists the
 hold buffers that repair inserted and the insertion delays beside them.
 
@@ -288,49 +307,42 @@ output needs hold buffers.
 --------------------
 
 ``make pnr-fabric`` synthesizes the fabric interface alone, lays it out and
-checks the routed netlist for equivalence with the RTL. The run was made
-with the settings of section 3 and the insertion delays of section 2. The
-figures are listed below.
+checks the routed netlist for equivalence with the RTL. The run was made on
+the current RTL with the settings of section 3, each corner's ports timed
+from its own tree (section 2). The figures are listed below.
 
 ======================================  ==============  ==============
 Figure                                  Target          Measured
 ======================================  ==============  ==============
-Cells, synthesized netlist              none given      309,350
-Cells placed, fill and taps excluded    none given      505,079
-Cell area                               none given      59,952 µm²
+Cells, synthesized netlist              none given      308,878
+Cells placed, fill and taps excluded    none given      495,903
+Cell area                               none given      61,098 µm²
 Utilization, floorplan and final        none given      20 %, 28 %
-Signal nets routed                      all             507,604 of 507,604
+Signal nets routed                      all             498,428 of 498,428
 Router DRC violations                   0               0
 Max slew, capacitance, fanout           0, 0, 0         0, 0, 0
-Hold buffers                            none given      9,031
-Clock insertion, WC                     none given      496 ps to 536 ps
-Clock insertion, BC                     none given      289 ps to 336 ps
-Worst setup slack, WC                   0 ps or more    −110.8 ps
-Setup TNS, WC                           0 ps            −30,970 ps
-Worst setup slack, BC                   0 ps or more    +477.9 ps
-Worst hold slack, WC and BC             0 ps or more    +74.4 ps, +13.9 ps
-Inputs' hold, WC and BC                 0 ps or more    +95.4 ps, +166.7 ps
-Outputs' hold, WC and BC                0 ps or more    +296.0 ps, +13.9 ps
-``rst_ni`` recovery, WC and BC          0 ps or more    +35.6 ps, +614.4 ps
-``rst_ni`` removal, WC and BC           0 ps or more    +248.1 ps, +236.3 ps
-Layout wall time, peak memory           within 1 h      32 min 6 s, 10.0 GiB
+Hold buffers                            none given      4,449
+Clock insertion after clock tree        none given      480 ps to 513 ps,
+synthesis, WC and BC                                    286 ps to 327 ps
+Routed tree, WC and BC                  none given      469 ps to 535 ps,
+                                                        286 ps to 329 ps
+Worst setup slack, WC                   0 ps or more    +56.3 ps
+Worst setup slack, BC                   0 ps or more    +645.8 ps
+Setup TNS, WC and BC                    0 ps            0 ps
+Worst hold slack, WC and BC             0 ps or more    +75.1 ps, +34.3 ps
+Inputs' hold, WC and BC                 0 ps or more    +115.3 ps, +106.1 ps
+Outputs' hold, WC and BC                0 ps or more    +271.3 ps, +180.2 ps
+``rst_ni`` recovery, WC and BC          0 ps or more    +449.4 ps, +1,007.5 ps
+``rst_ni`` removal, WC and BC           0 ps or more    +294.3 ps, +195.5 ps
+Layout wall time, peak memory           within 1 h      1 h 10 min 29 s,
+                                                        10.1 GiB
 Routed netlist against the RTL          equivalent      equivalent
 ======================================  ==============  ==============
 
-At 20 % every net is routed without a violation. The global route ended
-with 4.8 % of the die above its capacity, at most 109 %, where the run at
-40 % had overflowed over 98 % of the die. Setup at WC fails at 1,245 of
-19,833 endpoints: 1,049 bits of ``port_req_o`` and 41 of ``fab_rsp_o``, and
-155 registers behind the inputs, the worst ``port_rsp_valid_i[10]`` into a
-table entry at −81.4 ps. An output's setup at WC is captured at the early
-latency of 240 ps, the BC insertion, while the tree at WC reaches the
-launching registers after 496 ps to 536 ps (section 2). Timed with the WC
-insertion as the early latency, the same layout gives the outputs +110.3 ps
-at WC with none failing. The registers fail because the inputs' hold at WC
-also launches at 240 ps, so repair put chains of about eight hold buffers
-on their data pins. A change of utilization does not remove either cause,
-so no second run was made. The equivalence check took 7 min 37 s with a peak
-of 8.4 GiB.
+The routed tree is the one that sign-off timed each corner from. The reset
+reaches 2,338 endpoints. The layout ran on 6 threads of 8 cores, which a
+CI run shared for most of it and a second layout for its first 20 minutes.
+The equivalence check took 11 min 40 s with a peak of 10.5 GiB.
 
 5.3 Layout size
 ---------------
@@ -480,7 +492,7 @@ run.
 ==============
 
 The misses below remain under the constraints of section 2, each after the
-runs of section 5, with its best figure and its reason.
+runs of section 5 or of ``make synth``, with its best figure and its reason.
 
 =========================  ==================  ===============================
 Miss                       Best figure         Reason
@@ -491,11 +503,23 @@ Full size, slew            1 pin at 329.4 ps   a hold buffer on a macro write
                                                skipped; with that repair,
                                                hold at BC failed at 16
                                                outputs (−28.3 ps)
-Fabric interface, setup    −110.8 ps at WC,    an output's setup at WC is
-at WC                      1,245 endpoints     captured at the BC insertion,
-                                               and the inputs' hold at WC
-                                               launches at it
+Fabric build, synthesis    −19.8 ps before     synthesis spends on area the
+                           repair (TNS         slack that its layout estimate
+                           −1,074.3 ps), in    calls spare, and the core's
+                           the core's memory   paths, whose RTL is that of
+                           lanes, drain and    the cluster build, were not
+                           lock banks          changed; the fabric
+                                               interface's endpoints behind
+                                               ``fab_req_i`` are not among
+                                               the 5,000 worst
 =========================  ==================  ===============================
+
+The tops other than the fabric interface take their latencies from the tree
+after clock tree synthesis of an earlier run, and the routed tree can reach
+the registers sooner. Timed from its own routed tree by the sign-off script,
+the layout of ``make pnr`` gives the inputs' hold at BC as +112.6 ps, where
+its report gives +122.4 ps under the early latency of 105 ps. The other tops
+were not timed this way.
 
 The fabric build's core is not laid out at the fabric size (section 1), and
 the full-size cluster, the fabric interface and the L2 get no gate-level

@@ -51,7 +51,7 @@ cycle that the specification (doc/interface.rst) fixes.
 | Fabric build (`sau_fabric`): 32 sources, 64 outstanding requests, serving messages | built, tested at the top |
 | Layout size (`SauLayoutCfg`): every unit at 2 requesters and 8 locks | built, tested at the top, laid out |
 | Full-size layout of the cluster build, 32 register-file macros | laid out, routed netlist checked against the RTL |
-| Layout of the fabric build's fabric interface alone at full size | laid out, routed netlist checked against the RTL; setup at WC missed (known issues) |
+| Layout of the fabric build's fabric interface alone at full size | laid out, routed netlist checked against the RTL |
 
 The specification is doc/interface.rst, the unit structure
 doc/microarchitecture.rst, the test plan doc/verification.rst, the layout
@@ -98,9 +98,9 @@ each step are listed in tools/README.rst.
 | Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,892 of 1,897) | `make coverage` |
 | Functional cover points of the test plan, all three blocks | all hit or excluded with a reason | 495 of 495 bins hit, 2 excluded | `make coverage` |
 | Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +120.3 ps (+20.3 ps against the period less 100 ps of uncertainty; memory lanes +20.3 ps, drain +143.1 ps) | `make synth` |
-| Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +97.8 ps (−2.2 ps against the period less 100 ps, at 2 endpoints of the fabric interface behind `fab_req_i`; known issues) | `make synth` |
+| Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +80.2 ps (−19.8 ps against the period less 100 ps, at endpoints of the core's memory lanes, drain and lock banks, none of the fabric interface among the 5,000 worst; known issues) | `make synth` |
 | Cells, full cluster build | none given | 538,625 (86,376 µm²) | `make synth` |
-| Cells, full fabric build | none given | 959,763 (144,209 µm²) | `make synth` |
+| Cells, full fabric build | none given | 958,577 (143,780 µm²) | `make synth` |
 | Cells at the layout size | none given | 35,003, with 2 register-file macros | `make pnr` |
 | Signal nets routed, router DRC violations | all, none | 39,090 of 39,090, none | `make pnr` |
 | Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +314.4 ps and +563.7 ps | `make pnr` |
@@ -117,7 +117,7 @@ each step are listed in tools/README.rst.
 | Block reset recovery and removal, full size, WC and BC | no negative slack | recovery +499.9 ps and +780.6 ps, removal +287.0 ps and +296.1 ps | `make pnr-full` |
 | Routed netlist against the RTL, full size | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins, in 2 min 54 s and 7.5 GiB | `make pnr-full` |
 | Layout run time and peak memory, full size | within an hour and the machine's memory | 7 min 54 s and 8.5 GiB, 4 threads on shared cores | `make pnr-full` |
-| Fabric interface alone at full size | every net routed, no negative slack, equivalent to its RTL | 309,350 cells; 507,604 of 507,604 nets routed, no DRC violation, equivalent; setup at WC −110.8 ps at 1,245 endpoints (known issues), at BC +477.9 ps; hold +74.4 ps and +13.9 ps, inputs' hold +95.4 ps and +166.7 ps, `rst_ni` removal +248.1 ps and +236.3 ps | `make pnr-fabric` |
+| Fabric interface alone at full size, each corner's ports timed from its own routed tree | every net routed, no negative slack, equivalent to its RTL | 308,878 cells; 498,428 of 498,428 nets routed, no DRC violation, equivalent; setup +56.3 ps at WC and +645.8 ps at BC; hold +75.1 ps and +34.3 ps, inputs' hold +115.3 ps and +106.1 ps, outputs' hold +271.3 ps and +180.2 ps; `rst_ni` recovery +449.4 ps and +1,007.5 ps, removal +294.3 ps and +195.5 ps; 0 slew, capacitance and fanout violations | `make pnr-fabric` |
 | Signals from the other blocks: `drain_ack_i` reaches no output through logic, `time_o` comes from registers without an asynchronous clear | as section 2.1 of the specification states | both builds, every bit | `make crossings` |
 | CI run on 8 cores, all three blocks | about half an hour | 515 s (8.6 min) on a clean clone, every step passing: lint 24 s, elab 2 s, test 478 s, coverage 6 s, formal 97 s, mutants 495 s, in three chains at once | `bash .ci/run` |
 
@@ -131,7 +131,7 @@ them from the clock at the registers by its own estimate of the tree
 unit in the cluster build: doorbells 150,895, fairness monitor 134,108,
 ingress 106,620, lock banks 59,939, memory lanes 28,252, drain 25,112,
 response 22,205, waiter 6,646, registers 3,689, time base 698, top-level
-glue 461. The fabric interface alone is 315,829 cells.
+glue 461. The fabric interface alone is 315,739 cells.
 
 ## Job dispatcher
 
@@ -315,8 +315,9 @@ response, every L1 read hit and the memory port in every run.
 | Every dispatcher proof takes one launch unit with its queue at the formal size (4 jobs, 2 sources), with the ingress, response unit, monitor and registers replaced by free inputs, and checks accelerator 0 of it | the whole top was not taken into a proof; the properties run as concurrent SVA in every top-level test at full size |
 | The full-size cluster layout misses one figure in each of its two runs: with the repair at global route, hold at BC fails by 28.3 ps at 16 outputs (112,146 hold buffers); without it, hold is met at both corners but one hold buffer on a macro write data net reaches 329.4 ps against the 320 ps slew limit (100,770 hold buffers) | an output's hold at BC is captured at the WC insertion, 170 ps to 210 ps after the BC tree reaches the launching registers, so every output needs hold buffers, and the 60 ps margin that covers them holds for every endpoint; the global route's estimate of the BC tree is 50 ps to 75 ps late, which made the repair at global route trade output hold for setup. The settings keep the second run's (doc/layout.rst, section 5.1) |
 | In synthesis the port delays stay on the real clock, not on the virtual clock that the layout uses | synthesis counts port delays from the clock at the registers by its own estimate of the clock tree, and a given latency switches that estimate off; with the virtual clock and no latency the job dispatcher's outputs lost the estimated insertion (−224.2 ps) (doc/layout.rst, section 2) |
-| The fabric interface laid out alone at full size misses setup at WC by 110.8 ps at 1,245 endpoints (1,090 of them bits of `port_req_o` and `fab_rsp_o`); the rest of the fabric build (the core at 32 ports) is not laid out | the layout constraints give the virtual clock one early latency, the shortest insertion at BC (240 ps), for both corners, so an output's setup at WC is captured 256 ps to 296 ps before the WC tree reaches the neighbours' registers, and the inputs' hold at WC launches as early, which put hold buffer chains before 155 registers; timed with the WC insertion as the early latency, the same layout meets setup at the outputs with +110.3 ps. At 20 % utilization every net routes with no DRC violation and the routed netlist is equivalent; one run was made, because no flow setting removes the cause |
-| The fabric build's synthesis misses the clock by 2.2 ps before repair at 2 endpoints of the fabric interface behind `fab_req_i` | the time base registers, now cleared at a clock edge, moved synthesis's choices across the build; the same sources with the old time base give +3.9 ps. The path is not the time base's, and no attempt at it was made |
+| The fabric build is laid out only in its fabric interface; its core at 32 ports is not laid out | the build is too large for one layout run (layout datasheet, section 1) |
+| The layouts other than the fabric interface's time both corners with one pair of latencies, taken from the tree after clock tree synthesis of an earlier run, and the routed tree can reach the registers sooner: at the layout size the routed tree reaches the first register at BC after 95.2 ps against the early latency of 105 ps, so the inputs' hold at BC is reported as +122.4 ps where timing from the routed tree gives +112.6 ps | the layout is timed from its own routed tree only where its settings ask for it, and only the fabric interface does; the full size, the dispatcher and the L2 were not timed from their routed trees |
+| The fabric build's synthesis misses the clock by 19.8 ps before repair (TNS −1,074.3 ps), at endpoints of the core's memory lanes (−19.8 ps), drain (−13.3 ps) and lock banks (−13.2 ps), whose RTL did not change | the fabric interface's path from `fab_req_i` into its entry status registers (−2.2 ps) was mended in its RTL, and no endpoint behind `fab_req_i` is now among the 5,000 worst. Synthesis draws the whole build anew for any change of its text and spends on area the slack that its layout estimate calls spare: the estimate now meets the clock with 14 ps to spare instead of 3 ps, the lock banks and the waiter came out 2.1 % and 3.6 % smaller, and the core's worst endpoints went from +25.9 ps (drain) and +58.8 ps (memory lanes) to the figures given. A second form of the mend gave −35.2 ps in the ingress. Two attempts were made, and the core's paths were not changed |
 | No simulation splits the capture of a signal that another block's reset moves between clock edges | zero-delay simulation cannot; the rule that each such input reaches one register, or comes from a register without an asynchronous clear, is checked on the netlists by `make crossings`, and `l2_drain_fall_between_edges` checks the L2's accounting for a fall seen at either edge |
 | Gate-level runs have no timing, and `make pnr` runs one cluster test on the netlist | the lock-invariant checker binds into the lock banks, which the flat netlist no longer has |
 | The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of the synchronization unit that `make coverage` reports as missed. The other misses, 6 lines and 4 branches, are the L2's (see the L2 coverage line below) |
