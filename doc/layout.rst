@@ -512,6 +512,11 @@ Fabric build, synthesis    −19.8 ps before     synthesis spends on area the
                                                interface's endpoints behind
                                                ``fab_req_i`` are not among
                                                the 5,000 worst
+Fabric interface, layout   1 h 10 min 29 s     the 8 cores were shared with a
+wall time                                      CI run and, for the first
+                                               20 minutes, with a second
+                                               layout; the run was not
+                                               repeated alone
 =========================  ==================  ===============================
 
 The tops other than the fabric interface take their latencies from the tree
