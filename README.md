@@ -72,7 +72,7 @@ This is release 1.0 of the block.
 | `make synth` | full-size synthesis and slow-corner timing of both builds, the job dispatcher and the shared L2 (outside CI) |
 | `make pnr` | layout at the layout size, equivalence and gate-level runs (outside CI) |
 | `make pnr-full` | layout of the full cluster build and its equivalence check (outside CI, about 15 minutes) |
-| `make pnr-fabric` | layout of the fabric build's fabric interface alone at full size, and its equivalence check (outside CI, about 45 minutes) |
+| `make pnr-fabric` | layout of the fabric build's fabric interface alone at full size, and its equivalence check (outside CI, 45 to 90 minutes) |
 | `make pnr-dispatch` | layout of the job dispatcher at full size, equivalence and gate-level runs (outside CI, about 10 minutes) |
 | `make crossings` | checks on the netlists of `make synth` of the signals between the blocks (outside CI) |
 | `make pnr-l2` | layout of the shared L2 at full size with its 28 macros and its equivalence check (outside CI, prepared, not yet run) |
