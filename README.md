@@ -119,7 +119,7 @@ each step are listed in tools/README.rst.
 | Layout run time and peak memory, full size | within an hour and the machine's memory | 7 min 54 s and 8.5 GiB, 4 threads on shared cores | `make pnr-full` |
 | Fabric interface alone at full size, each corner's ports timed from its own routed tree | every net routed, no negative slack, equivalent to its RTL | 308,878 cells; 498,428 of 498,428 nets routed, no DRC violation, equivalent; setup +56.3 ps at WC and +645.8 ps at BC; hold +75.1 ps and +34.3 ps, inputs' hold +115.3 ps and +106.1 ps, outputs' hold +271.3 ps and +180.2 ps; `rst_ni` recovery +449.4 ps and +1,007.5 ps, removal +294.3 ps and +195.5 ps; 0 slew, capacitance and fanout violations | `make pnr-fabric` |
 | Signals from the other blocks: `drain_ack_i` reaches no output through logic, `time_o` comes from registers without an asynchronous clear | as section 2.1 of the specification states | both builds, every bit | `make crossings` |
-| CI run on 8 cores, all three blocks | about half an hour | 2,034 s (33.9 min) on a clean clone, every step passing: lint 105 s, elab 8 s, test 1,901 s, coverage 20 s, formal 440 s, mutants 2,028 s, in three chains at once, on a machine that ran the layout of `make pnr` in 188 s where the run of the layout datasheet took 80 s (known issues) | `bash .ci/run` |
+| CI run on 8 cores, all three blocks | about half an hour | 2,034 s (33.9 min) on a clean clone, every step passing: lint 105 s, elab 8 s, test 1,901 s, coverage 20 s, formal 440 s, mutants 2,028 s, in three chains at once, with no other work on the machine (known issues) | `bash .ci/run` |
 
 Synthesis is run with 100 ps of setup uncertainty on the ideal clock, which
 stands in for the clock tree and keeps a margin. Slack against the bare
@@ -315,7 +315,7 @@ response, every L1 read hit and the memory port in every run.
 | Every dispatcher proof takes one launch unit with its queue at the formal size (4 jobs, 2 sources), with the ingress, response unit, monitor and registers replaced by free inputs, and checks accelerator 0 of it | the whole top was not taken into a proof; the properties run as concurrent SVA in every top-level test at full size |
 | The full-size cluster layout misses one figure in each of its two runs: with the repair at global route, hold at BC fails by 28.3 ps at 16 outputs (112,146 hold buffers); without it, hold is met at both corners but one hold buffer on a macro write data net reaches 329.4 ps against the 320 ps slew limit (100,770 hold buffers) | an output's hold at BC is captured at the WC insertion, 170 ps to 210 ps after the BC tree reaches the launching registers, so every output needs hold buffers, and the 60 ps margin that covers them holds for every endpoint; the global route's estimate of the BC tree is 50 ps to 75 ps late, which made the repair at global route trade output hold for setup. The settings keep the second run's (doc/layout.rst, section 5.1) |
 | In synthesis the port delays stay on the real clock, not on the virtual clock that the layout uses | synthesis counts port delays from the clock at the registers by its own estimate of the clock tree, and a given latency switches that estimate off; with the virtual clock and no latency the job dispatcher's outputs lost the estimated insertion (−224.2 ps) (doc/layout.rst, section 2) |
-| The CI run took 33.9 min against its aim of about half an hour | an earlier run of the same steps took 8.6 min; the machine of this run took 2.3 times as long for the layout of `make pnr` as the run of the layout datasheet, and two new fabric runs take about 70 s each in Verilator |
+| The CI run took 33.9 min against its aim of about half an hour | an earlier run of the same steps took 8.6 min, and two new fabric runs take about 70 s each in Verilator; what made the other steps four times slower was not found |
 | The fabric interface's layout took 1 h 10 min 29 s against the hour that the layout datasheet sets | the 8 cores were shared with a CI run and, for the first 20 minutes, with a second layout, and the run was not repeated alone |
 | The fabric build is laid out only in its fabric interface; its core at 32 ports is not laid out | the build is too large for one layout run (layout datasheet, section 1) |
 | The layouts other than the fabric interface's time both corners with one pair of latencies, taken from the tree after clock tree synthesis of an earlier run, and the routed tree can reach the registers sooner: at the layout size the routed tree reaches the first register at BC after 95.2 ps against the early latency of 105 ps, so the inputs' hold at BC is reported as +122.4 ps where timing from the routed tree gives +112.6 ps | the layout is timed from its own routed tree only where its settings ask for it, and only the fabric interface does; the full size, the dispatcher and the L2 were not timed from their routed trees |
