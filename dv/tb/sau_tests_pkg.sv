@@ -3094,6 +3094,7 @@ package sau_tests_pkg;
   endclass
 
   `include "sau_tests_cover.svh"
+  `include "sau_tests_mem.svh"
 
   // ==========================================================================
   // Test selection
@@ -3134,6 +3135,8 @@ package sau_tests_pkg;
     test_lock_corners   lock_corners;
     test_queue_full     queue_full;
     test_apb_reset      apb_reset;
+    test_mem_forward    mem_forward;
+    test_mem_kill       mem_kill;
     case (name)
       "smoke_atomic":   begin smoke_atomic   = new(env); return smoke_atomic;   end
       "smoke_take":     begin smoke_take     = new(env); return smoke_take;     end
@@ -3168,6 +3171,8 @@ package sau_tests_pkg;
       "lock_corners":   begin lock_corners   = new(env); return lock_corners;   end
       "queue_full":     begin queue_full     = new(env); return queue_full;     end
       "apb_reset":      begin apb_reset      = new(env); return apb_reset;      end
+      "mem_forward":    begin mem_forward    = new(env); return mem_forward;    end
+      "mem_kill":       begin mem_kill       = new(env); return mem_kill;       end
       default:          return null;
     endcase
   endfunction
