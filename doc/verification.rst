@@ -167,6 +167,29 @@ concurrent assertions of a unit are given by unit and count.
      - ``fab_reset``, ``fab_alloc_overlap``; fabric interface unit test
      - ``fab_source_cg``
      - ``sau_fabric_if`` (10)
+   * - Same-word forwarding in detail (sections 4.2 and 6): distances of 1
+       to 5 or more lane acceptance cycles, every opcode and pair of sizes
+       and halves, compare-and-swap hits and misses, minimum and maximum
+       around the sign bits, back-to-back chains, words of one lane that
+       differ in one row bit, both lanes of a bank
+     - ``mem_forward``, which also checks every old value and the final
+       words against its own copy of each word
+     - Counts of the test, which fails on an empty bin: distance x opcode,
+       distance x earlier and later size, distance x size x hit or miss,
+       distances 1 to 3 x comparing opcode x size x sign bits equal or
+       not, each row bit interleaved, both lanes of a bank at distance 1
+       in one cycle, a chain of 32
+     - as for forwarding
+   * - Memory operations killed by a requester reset in each stage, and
+       block resets within a same-word chain (sections 6, 9.1 and 9.2)
+     - ``mem_kill``, which also checks every old value and the final words
+       against its own copy of each word
+     - Counts of the test, which fails on an empty bin: kill in ``a + 1``
+       to ``a + 4`` x previous operation on the word at distance 1, 2, 3
+       or none in flight x next one at distance 1, 2, 3; chain operations
+       accepted 1 to 5 cycles before ``rst_ni`` falls; same-word
+       operations accepted from ``R + 2``
+     - as for forwarding
 
 4 Functional coverage
 =====================
