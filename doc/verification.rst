@@ -380,9 +380,10 @@ level.
      - The specification gives no read value, so no test reads it and its
        bin is excluded.
    * - Killed memory operations in the forwarding distance
-     - A killed operation gives no response. An operation killed after its
-       execute cycle still writes the word, and the next operation on the
-       word is then classed by the last answered one.
+     - A killed operation gives no response, so the coverage model, which
+       classes an operation by the last answered one on its word, has no bin
+       for it. ``mem_kill`` counts every kill stage against every distance to
+       the operation before it and fails unless all 48 pairs occur.
    * - Events offered while their bank is busy, release heads without queue
        room
      - ``meet_cg`` counts waiting events, not offers, because the offer is
