@@ -382,8 +382,9 @@ level.
    * - Killed memory operations in the forwarding distance
      - A killed operation gives no response, so the coverage model, which
        classes an operation by the last answered one on its word, has no bin
-       for it. ``mem_kill`` counts every kill stage against every distance to
-       the operation before it and fails unless all 48 pairs occur.
+       for it. ``mem_kill`` counts each kill stage against the distance of the
+       operation before it on the word and of the one after it, and fails
+       unless all 48 such cases occur.
    * - Events offered while their bank is busy, release heads without queue
        room
      - ``meet_cg`` counts waiting events, not offers, because the offer is
