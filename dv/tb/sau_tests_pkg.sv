@@ -3099,6 +3099,7 @@ package sau_tests_pkg;
   // Test selection
   // ==========================================================================
   `include "sau_tests_bins.svh"
+  `include "sau_tests_locks.svh"
 
   function automatic sau_test create_test(string name, sau_env env);
     test_smoke_atomic   smoke_atomic;
@@ -3134,6 +3135,10 @@ package sau_tests_pkg;
     test_lock_corners   lock_corners;
     test_queue_full     queue_full;
     test_apb_reset      apb_reset;
+    test_lock_skip      lock_skip;
+    test_lock_reset_meet lock_reset_meet;
+    test_lock_drain     lock_drain;
+    test_lock_take_order lock_take_order;
     case (name)
       "smoke_atomic":   begin smoke_atomic   = new(env); return smoke_atomic;   end
       "smoke_take":     begin smoke_take     = new(env); return smoke_take;     end
@@ -3168,6 +3173,10 @@ package sau_tests_pkg;
       "lock_corners":   begin lock_corners   = new(env); return lock_corners;   end
       "queue_full":     begin queue_full     = new(env); return queue_full;     end
       "apb_reset":      begin apb_reset      = new(env); return apb_reset;      end
+      "lock_skip":      begin lock_skip      = new(env); return lock_skip;      end
+      "lock_reset_meet": begin lock_reset_meet = new(env); return lock_reset_meet; end
+      "lock_drain":     begin lock_drain     = new(env); return lock_drain;     end
+      "lock_take_order": begin lock_take_order = new(env); return lock_take_order; end
       default:          return null;
     endcase
   endfunction
