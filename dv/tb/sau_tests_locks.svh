@@ -233,7 +233,6 @@
       logic [7:0]  blocker;
       logic [7:0]  ticket;
       logic [7:0]  blocker_ticket;
-      logic [7:0]  probe_locks [$];
       int unsigned probe_ports [$];
       longint      probe_stamps [$];
       sau_item     probes [$];
@@ -314,7 +313,6 @@
         used.push_back(probe_lock);
         item = lock_op(OP_TAKE, probe_lock);
         plan_send(candidates[i], item, stamp);
-        probe_locks.push_back(probe_lock);
         probe_ports.push_back(candidates[i]);
         probe_stamps.push_back(stamp);
         probes.push_back(item);
