@@ -47,7 +47,10 @@ The top-level scoreboard compares ready, responses, broadcasts, drain
 requests, interrupts, the starvation flag, the time base on ``time_o`` and
 APB reads cycle by cycle.
 Directed tests add checks of their own, with expected values taken from the
-specification or from an independent computation in the test.
+specification or from an independent computation in the test. The lock tests
+(``lock_skip``, ``lock_reset_meet``, ``lock_drain``, ``lock_take_order``)
+also count each case they set up and fail a run in which a case was never
+reached.
 
 2 Runs
 ======
@@ -131,6 +134,32 @@ concurrent assertions of a unit are given by unit and count.
        lock-bank and memory-lane unit tests
      - ``requester_reset_cg``, ``port_cg.requester_cp``
      - ``order_skip_a``, ``inv_waiters_a``
+   * - Skip-loop cycles: broadcast in ``a + 3 + k`` and events of the bank
+       accepted from then on, for 0, 1, several and ``num_req − 1`` skips
+       through canceled records, CANCELED entries and waiters reset in or
+       one cycle before the step (sections 4.3, 5.5, 5.7, 10.3)
+     - ``lock_skip``, with takes of free locks of the bank offered in
+       ``a + 1`` to ``a + 3 + k`` and a random phase with short waits,
+       requester resets and forced advances
+     - case counts of ``lock_skip``, ``skip_cg``
+     - ``handoff_busy_a``, ``handoff_steps_a``, ``order_skip_a``
+   * - Requester reset in ``s − 1``, ``s`` or ``s + 1`` of the loop step
+       ``s`` that frees its canceled record (sections 5.7, 9.2)
+     - ``lock_reset_meet``
+     - case counts of ``lock_reset_meet``, ``requester_reset_cg``
+     - ``inv_waiters_a``
+   * - Release-queue room, the entries a rise covers, completions of one
+       acknowledgment on every bank and on one bank in age order, and
+       force-advances that remove a queued release (sections 5.4, 10.3)
+     - ``lock_drain``
+     - case counts of ``lock_drain``, ``drain_cg``, ``command_cg``
+     - ``sau_drain`` (19)
+   * - Takes offered together, and a take executed one to three cycles
+       before the advance of its lock with its granted flag (sections 5.2,
+       5.7)
+     - ``lock_take_order``
+     - case counts of ``lock_take_order``, ``take_cg``
+     - ``order_take_wait_a``, ``order_lookup_a``
    * - Block reset (section 9.1)
      - ``block_reset``, ``stale_ack``, ``regs_reset``
      - ``block_reset_cg``, ``port_cg.block_cp``, ``first_apb_cg``
@@ -364,6 +393,12 @@ level.
        room
      - ``meet_cg`` counts waiting events, not offers, because the offer is
        not visible at the ports.
+   * - An acknowledgment while the drain request is low in the cycle that
+       would decide its rise (section 5.4)
+     - The L2 acknowledges a low request only in the two cycles after a fall
+       without acknowledgment, which happens only at the block reset, while
+       drain requests stay low for ``drain_quiet_cycles``. The block reports
+       any other acknowledgment while low as an error, so no test drives one.
    * - Release completions that retire with no effect
      - They leave no trace at the ports and are not counted in ``meet_cg``.
    * - Partial APB strobes and ``pprot_i``
