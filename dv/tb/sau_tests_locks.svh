@@ -562,8 +562,8 @@
   // lock_drain
   // ==========================================================================
   // Release-queue room, the entries that a drain request covers,
-  // completions of one requester on every bank at once, and force-advances
-  // that remove a queued release.
+  // completions of one requester on every bank at once, force-advances that
+  // remove a queued release, and the quiet period after the block reset.
   class test_lock_drain extends lock_cycle_test;
 
     function new(sau_env env);
@@ -844,6 +844,46 @@
       foreach (used[i]) scrub_lock(used[i]);
     endtask
 
+    // After the block reset the request rises no earlier than
+    // R + drain_quiet_cycles, and otherwise one cycle after the entry
+    task quiet_case(int unsigned port, bit late);
+      logic [7:0] lock = 8'($urandom());
+      sau_item    take = lock_op(OP_TAKE, lock);
+      sau_item    item = lock_op(OP_RELEASE, lock);
+      longint     release_cycle;
+      longint     rise;
+      longint     expected;
+      longint     ack_cycle;
+
+      env.l2.manual[port] = 1;
+      env.resets.block_reset($urandom_range(3, 1));
+      env.send(port, take);
+      if (!late) env.send(port, item);
+      wait_done(take);
+      release_cycle = env.resets.release_cycle;
+      if (late) run_request(port, item);
+      wait_done(item);
+      check(take.hs_cycle == release_cycle + 1 && take.rsp.data[TakeGrantedBit] === 1'b1 &&
+            item.rsp.status == ST_OK,
+            $sformatf("cycle %0d port rsp_o[%0d]: take presented in R = %0d expected taken in R + 1 and granted, then a release, seen %0d, data 0x%0h, status 0x%0h",
+                      env.cycle, port, release_cycle, take.hs_cycle, take.rsp.data, item.rsp.status));
+      wait_rise(port, release_cycle);
+      rise     = first_rise(port, release_cycle);
+      expected = item.rsp_cycle - 1;
+      if (expected < release_cycle + longint'(QuietCycles)) expected = release_cycle + longint'(QuietCycles);
+      check(rise == expected,
+            $sformatf("cycle %0d port drain_req_o[%0d]: block reset ends in R = %0d, release answered in %0d, expected the rise in %0d, seen %0d",
+                      env.cycle, port, release_cycle, item.rsp_cycle, expected, rise));
+      if (expected == release_cycle + longint'(QuietCycles)) count("rise at the end of the quiet period");
+      else count("rise after the quiet period");
+      ack_cycle = env.cycle + 2;
+      env.l2.ack_at(port, ack_cycle);
+      step_until(ack_cycle + 6);
+      expect_bcast(lock, 8'd1, ack_cycle + 4, "first release after the block reset");
+      env.l2.release_manual();
+      steps(10);
+    endtask
+
     task body();
       start_monitor();
       env.supervisor_on = 0;
@@ -857,13 +897,15 @@
         force_case(ports[9], round % 2 == 1);
         steps(10);
       end
+      for (int round = 0; round < 4; round++) quiet_case($urandom_range(NumReq - 1), round % 2 == 1);
       require('{"release refused room by the release accepted the cycle before",
                 "release waiting at a full queue", "room after completions leave",
                 "release queued in the cycle before the rise is covered",
                 "release queued in the rise cycle waits for the next request",
                 "acknowledgment in the rise cycle", "second completion of a bank in age order",
                 "completions on every bank in one cycle", "force-advance gives room in the queue",
-                "removed uncovered release raises no request"});
+                "removed uncovered release raises no request",
+                "rise at the end of the quiet period", "rise after the quiet period"});
     endtask
 
   endclass
