@@ -451,8 +451,9 @@
   // ==========================================================================
   // A requester whose canceled record holds a ticket of lock A waits on lock
   // B. The skip loop of A frees the record in step s, and the requester
-  // enters reset in s - 1, s or s + 1. Only a reset from s + 1 on finds the
-  // record free, moves the ticket of B there and frees the wait entry.
+  // enters reset, or its cancel of B on another bank executes, in s - 1, s
+  // or s + 1. Only s + 1 finds the record free, moves the ticket of B there
+  // and frees the wait entry.
   class test_lock_reset_meet extends lock_cycle_test;
 
     function new(sau_env env);
@@ -462,9 +463,11 @@
     task body();
       start_monitor();
       env.supervisor_on = 0;
-      for (int round = 0; round < 12; round++) begin
+      for (int round = 0; round < 18; round++) begin
         int unsigned ports [$];
         int          offset = (round % 3) - 1;
+        bit          by_cancel = (round / 3) % 2 == 1;
+        sau_item     cancel = null;
         int unsigned ahead = $urandom_range(2);
         int unsigned holder_a;
         int unsigned holder_b;
@@ -490,7 +493,7 @@
         subject  = ports[2];
         lock_a = bank_lock($urandom_range(NumBanks - 1), used);
         used.push_back(lock_a);
-        lock_b = bank_lock($urandom_range(NumBanks - 1), used);
+        lock_b = bank_lock((int'(lock_a) + 1 + $urandom_range(NumBanks - 2)) % NumBanks, used);
         used.push_back(lock_b);
         spare = bank_lock($urandom_range(NumBanks - 1), used);
         used.push_back(spare);
@@ -515,14 +518,26 @@
         accept     = ack_cycle + 1;
         step_cycle = accept + 2 + ahead;
         plan_ack(holder_a, ack_cycle);
-        plan_reset(subject, step_cycle + offset, $urandom_range(2, 1));
+        if (by_cancel) begin
+          cancel = lock_op(OP_CANCEL, lock_b);
+          plan_send(subject, cancel, step_cycle + offset - 1);
+        end else begin
+          plan_reset(subject, step_cycle + offset, $urandom_range(2, 1));
+        end
         play(step_cycle + 6);
         steps(4);
         expect_bcast(lock_a, ticket_a + 8'(ahead + 2), step_cycle + 2, "loop over the record");
+        if (by_cancel) begin
+          wait_done(cancel);
+          expect_rsp(cancel, step_cycle + offset + 3, "cancel executed against the record's step");
+          check(cancel.rsp.status == ST_OK && cancel.rsp.data[7:0] == ticket_b + 8'd1,
+                $sformatf("cycle %0d port rsp_o[%0d]: cancel of lock %0d expected ST_OK ticket %0d, seen status 0x%0h data 0x%0h",
+                          cancel.rsp_cycle, subject, lock_b, ticket_b + 8'd1, cancel.rsp.status, cancel.rsp.data));
+        end
         case (offset)
-          -1:      count("reset one cycle before the step that frees the record");
-          0:       count("reset in the step that frees the record");
-          default: count("reset one cycle after the step that frees the record");
+          -1:      count({by_cancel ? "cancel" : "reset", " one cycle before the step that frees the record"});
+          0:       count({by_cancel ? "cancel" : "reset", " in the step that frees the record"});
+          default: count({by_cancel ? "cancel" : "reset", " one cycle after the step that frees the record"});
         endcase
 
         // The wait entry is busy unless the ticket of B moved to the record
@@ -531,8 +546,9 @@
         item = lock_op(OP_TAKE, spare);
         run_request(subject, item);
         check(item.rsp.status == (moved ? ST_OK : ST_WAIT_BUSY),
-              $sformatf("cycle %0d port rsp_o[%0d]: take after a reset %0d cycles from the record's step expected status 0x%0h, seen 0x%0h",
-                        item.rsp_cycle, subject, offset, moved ? ST_OK : ST_WAIT_BUSY, item.rsp.status));
+              $sformatf("cycle %0d port rsp_o[%0d]: take after a %s %0d cycles from the record's step expected status 0x%0h, seen 0x%0h",
+                        item.rsp_cycle, subject, by_cancel ? "cancel" : "reset", offset,
+                        moved ? ST_OK : ST_WAIT_BUSY, item.rsp.status));
         expect_op(subject, OP_TAKE, lock_b, moved ? ST_CANCEL_PENDING : ST_WAIT_BUSY, "take of B");
 
         // B skips the subject's ticket either way
@@ -553,7 +569,10 @@
       end
       require('{"reset one cycle before the step that frees the record",
                 "reset in the step that frees the record",
-                "reset one cycle after the step that frees the record"});
+                "reset one cycle after the step that frees the record",
+                "cancel one cycle before the step that frees the record",
+                "cancel in the step that frees the record",
+                "cancel one cycle after the step that frees the record"});
     endtask
 
   endclass
