@@ -143,14 +143,16 @@ concurrent assertions of a unit are given by unit and count.
        requester resets and forced advances
      - case counts of ``lock_skip``, ``skip_cg``
      - ``handoff_busy_a``, ``handoff_steps_a``, ``order_skip_a``
-   * - Requester reset in ``s − 1``, ``s`` or ``s + 1`` of the loop step
-       ``s`` that frees its canceled record (sections 5.7, 9.2)
+   * - Requester reset, or its cancel of a lock of another bank, in
+       ``s − 1``, ``s`` or ``s + 1`` of the loop step ``s`` that frees its
+       canceled record (sections 5.6, 5.7, 9.2)
      - ``lock_reset_meet``
      - case counts of ``lock_reset_meet``, ``requester_reset_cg``
      - ``inv_waiters_a``
    * - Release-queue room, the entries a rise covers, completions of one
-       acknowledgment on every bank and on one bank in age order, and
-       force-advances that remove a queued release (sections 5.4, 10.3)
+       acknowledgment on every bank and on one bank in age order,
+       force-advances that remove a queued release, and the first rise
+       after the block reset (sections 5.4, 9.1, 10.3)
      - ``lock_drain``
      - case counts of ``lock_drain``, ``drain_cg``, ``command_cg``
      - ``sau_drain`` (19)
