@@ -107,18 +107,41 @@ Port                Dir    Type                    Meaning
 ``res_o``           out    ``sau_result_t``        old value, valid in ``a + 3``
 ==================  =====  ======================  ==================================================
 
-Stages: ``a + 1`` presents the read address, ``a + 2`` selects the operand
-with forwarding, ``a + 3`` executes into the write-back register, and the
-RAM is written from that register in ``a + 4``. Forwarding draws on the
-execute stage, the write-back register and the register of the word written
-in the previous cycle, so every operation sees the result of every operation
-accepted before it. Writing from a register keeps the ALU off the write-data
-pins of the four macros of a lane.
+Stages: ``a + 1`` presents the read address and decodes the operation,
+``a + 2`` selects the old word with forwarding, ``a + 3`` executes into the
+write-back register, and the RAM is written from that register in ``a + 4``.
+Writing from a register keeps the ALU off the write-data pins of the four
+macros of a lane.
 
-The execute stage and the forwarding select form a one-cycle loop, because
-same-word operations issue back to back. The adder in it is a Kogge-Stone
-network and the min and max compares reduce each 32-bit half as a tree,
-since synthesis maps the plain operators in this loop to ripple chains.
+Every operation sees the result of every operation accepted before it. The
+sources of the old word are listed below, newest first. The result of the
+operation accepted one cycle earlier is still being executed in ``a + 2``,
+so ``a + 2`` only registers a forward flag for it, and in ``a + 3`` the ALU
+takes the old word from the write-back register when that flag is set.
+
+=======================  =======  ===============================================
+Source                   Chosen   Holds
+=======================  =======  ===============================================
+write-back register      ``a+3``  result of the operation accepted at ``a - 1``
+write-back register      ``a+2``  result of the operation accepted at ``a - 2``
+written-word register    ``a+2``  word written into the RAM at the previous edge
+RAM read                 ``a+2``  word of the row before any operation in flight
+=======================  =======  ===============================================
+
+A source counts only if it holds the same row and its operation was not
+killed. An operation whose requester enters reset in its execute cycle
+writes nothing and is never forwarded, so the older sources take over.
+
+Back-to-back operations on one word form a one-cycle loop from the
+write-back register through a two-way select, whose select is registered,
+and the ALU back into the write-back register. The decode in ``a + 1``
+gives each 32-bit half a one-hot pick of its result, with the old value for
+a half that the operation does not write, so the ALU ends in one AND-OR
+level. The min and max order and the CAS match are formed per half, and
+each steers only its own half. The adder is a Kogge-Stone network and the
+compares reduce each half as a tree, since synthesis maps the plain
+operators in this loop to ripple chains. The old value returned is aligned
+from the word that the ALU takes.
 
 3.3 sau_lock_bank
 -----------------
