@@ -69,7 +69,6 @@ module sau_mem_lane
   logic          [   DataW-1:0] s3_compare_q;
   logic          [   DataW-1:0] s3_old_q;
   logic                         s3_forward_q;
-  logic          [   DataW-1:0] s3_exec_word_q;
 
   // Write-back register, holding the word executed in the previous cycle,
   // which is written into the RAM in this cycle and forwarded to the next
@@ -229,30 +228,25 @@ module sau_mem_lane
       s3_ctrl_q    <= s2_ctrl_q;
       s3_operand_q <= s2_operand_q;
       s3_compare_q <= s2_compare_q;
-      s3_old_q     <= forward_exec ? '0 : s2_old;
       s3_forward_q <= forward_exec;
     end
   end
 
-  // Execute forward
-  // The result is loaded under the forward decision of this cycle and is
-  // zero otherwise, as s3_old_q is zero when it is forwarded, so stage 3
-  // merges the two with an OR. A select in stage 3 would hang the whole
-  // word on one flag register, a net of fanout 64 in the loop.
+  // Old word
+  // Loaded in every cycle, so the ALU result passes a single 2:1 select on
+  // its way back and no enable select. The forward decision settles early in
+  // the cycle, and a stage 3 select would instead hang the whole word on one
+  // flag register. The word is unused in a cycle after stage 2 was empty.
   always_ff @(posedge clk_i) begin
-    s3_exec_word_q <= forward_exec ? new_word : '0;
+    s3_old_q <= forward_exec ? new_word : s2_old;
   end
 
   // ==========================================================================
   // Stage 3 (a+3): execute, load the write-back register
   // ==========================================================================
-  logic [DataW-1:0] s3_old;
-
-  assign s3_old = s3_exec_word_q | s3_old_q;
-
   sau_atomic_alu u_alu (
     .ctrl_i   (s3_ctrl_q),
-    .old_i    (s3_old),
+    .old_i    (s3_old_q),
     .operand_i(s3_operand_q),
     .compare_i(s3_compare_q),
     .word_o   (new_word)
@@ -297,16 +291,16 @@ module sau_mem_lane
   logic [DataW-1:0] res_data;
 
   // Old value as returned
-  // Aligned from the old word that the ALU takes. Valid drops in the cycle
-  // the requester enters reset, which is the same kill that suppresses the
-  // write.
+  // Aligned from s3_old_q, which already holds the old word, rather than
+  // kept in a register of its own. Valid drops in the cycle the requester
+  // enters reset, which is the same kill that suppresses the write.
   always_comb begin
     if (s3_ctrl_q.size64) begin
-      res_data = s3_old;
+      res_data = s3_old_q;
     end else if (s3_ctrl_q.upper) begin
-      res_data = {{HalfW{1'b0}}, s3_old[DataW-1:HalfW]};
+      res_data = {{HalfW{1'b0}}, s3_old_q[DataW-1:HalfW]};
     end else begin
-      res_data = {{HalfW{1'b0}}, s3_old[HalfW-1:0]};
+      res_data = {{HalfW{1'b0}}, s3_old_q[HalfW-1:0]};
     end
   end
 
@@ -374,13 +368,8 @@ module sau_mem_lane
   a_forward_exec_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s3_valid_q && s3_forward_q |-> wb_valid_q && (wb_row_q == s3_row_q) &&
-                                   (s3_exec_word_q == wb_word_q) && (s3_old_q == '0))
+                                   (s3_old_q == wb_word_q))
   else $error("execute forward does not hold the written-back word of the row");
-
-  a_forward_exec_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_valid_q && !s3_forward_q |-> (s3_exec_word_q == '0))
-  else $error("execute forward word set without a forward");
 
   a_select_wb_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
