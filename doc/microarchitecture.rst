@@ -217,6 +217,11 @@ Port                Dir    Type                        Meaning
 ``bcast_o``         out    ``sau_bcast_t [NB]``        broadcast lanes
 ==================  =====  ==========================  ==============================================
 
+The lock and ticket of every bank's wait-entry write are registered once for
+all ports in ``a + 1``, and each port keeps only the bank that named it. In
+``a + 2`` the port reads its take's lock and ticket from that register and
+compares them with the grants.
+
 3.7 sau_timebase and sau_doorbell
 ---------------------------------
 

@@ -62,6 +62,22 @@ module sau_resp
   end
 
   // ==========================================================================
+  // Waiting takes
+  // ==========================================================================
+  // Each bank's wait-entry write is registered once for all ports, and a
+  // port keeps only the bank that named it. The late bank decision then
+  // reaches a few bits per port instead of the whole lock and ticket.
+  logic [NumBanks-1:0][LockIdW-1:0] wait_lock_q;
+  logic [NumBanks-1:0][TicketW-1:0] wait_ticket_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      wait_lock_q[b]   <= wait_set_i[b].lock;
+      wait_ticket_q[b] <= wait_set_i[b].ticket;
+    end
+  end
+
+  // ==========================================================================
   // Alignment lines
   // ==========================================================================
   // Cycle labels count from the acceptance cycle a. Each stage takes the
@@ -70,9 +86,7 @@ module sau_resp
   for (genvar p = 0; p < NumReq; p++) begin : g_port
     logic                    err_valid_q;
     sau_rsp_t                err_rsp_q;
-    logic                    take_valid_q;
-    logic     [ LockIdW-1:0] take_lock_q;
-    logic     [ TicketW-1:0] take_ticket_q;
+    logic     [NumBanks-1:0] take_bank_q;
 
     logic                    mid_valid_q;
     sau_rsp_t                mid_rsp_q;
@@ -93,39 +107,48 @@ module sau_resp
     // ------------------------------------------------------------------------
     logic                    err_valid_d;
     logic     [NumBanks-1:0] take_hit;
-    logic                    take_valid_d;
-    logic     [ LockIdW-1:0] take_lock_d;
-    logic     [ TicketW-1:0] take_ticket_d;
+    logic     [NumBanks-1:0] take_bank_d;
 
     assign err_valid_d = err_i[p].valid && !in_reset_i[p];
 
     // A waiting take is recognized by its wait-entry write, which also gives
     // its lock. Matching grants on the result data alone would also mark a
     // release (data zero) or a cancel of the same requester and ticket.
-
     always_comb begin
-      take_lock_d   = '0;
-      take_ticket_d = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         take_hit[b] = wait_set_i[b].valid && (wait_set_i[b].req_id == ReqIdW'(p));
-        if (take_hit[b]) begin
-          take_lock_d   = take_lock_d | wait_set_i[b].lock;
-          take_ticket_d = take_ticket_d | wait_set_i[b].ticket;
-        end
       end
     end
 
-    assign take_valid_d = |take_hit && !in_reset_i[p];
+    assign take_bank_d = in_reset_i[p] ? '0 : take_hit;
 
     // ------------------------------------------------------------------------
     // Stage a + 2: lock-bank and doorbell results
     // ------------------------------------------------------------------------
+    logic                    take_valid;
+    logic     [ LockIdW-1:0] take_lock;
+    logic     [ TicketW-1:0] take_ticket;
     logic     [NumBanks-1:0] lock_hit;
     logic                    db_hit;
     logic                    take_granted;
     logic                    mid_valid_d;
     sau_rsp_t                mid_rsp_d;
 
+    // Waiting take
+    always_comb begin
+      take_lock   = '0;
+      take_ticket = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (take_bank_q[b]) begin
+          take_lock   = take_lock | wait_lock_q[b];
+          take_ticket = take_ticket | wait_ticket_q[b];
+        end
+      end
+    end
+
+    assign take_valid = |take_bank_q;
+
+    // Results
     assign db_hit = db_rsp_i.valid && (db_rsp_i.req_id == ReqIdW'(p));
 
     always_comb begin
@@ -135,9 +158,9 @@ module sau_resp
         lock_hit[b] = lock_rsp_i[b].valid && (lock_rsp_i[b].req_id == ReqIdW'(p));
         mid_rsp_d   = mid_rsp_d | gate_rsp(lock_hit[b], lock_rsp_i[b].rsp);
         if (grant_for[b][p]
-            && (grant_i[b].lock == take_lock_q)
-            && (grant_i[b].ticket == take_ticket_q)) begin
-          take_granted = take_valid_q;
+            && (grant_i[b].lock == take_lock)
+            && (grant_i[b].ticket == take_ticket)) begin
+          take_granted = take_valid;
         end
       end
       mid_rsp_d.data[TakeGrantedBit] = mid_rsp_d.data[TakeGrantedBit] || take_granted;
@@ -180,16 +203,16 @@ module sau_resp
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         err_valid_q  <= 1'b0;
-        take_valid_q <= 1'b0;
+        take_bank_q  <= '0;
         mid_valid_q  <= 1'b0;
         mid_take_q   <= 1'b0;
         out_valid_q  <= 1'b0;
         reset_seen_q <= '1;
       end else begin
         err_valid_q  <= err_valid_d;
-        take_valid_q <= take_valid_d;
+        take_bank_q  <= take_bank_d;
         mid_valid_q  <= mid_valid_d;
-        mid_take_q   <= take_valid_q && mid_valid_d;
+        mid_take_q   <= take_valid && mid_valid_d;
         out_valid_q  <= out_valid_d;
         reset_seen_q <= {reset_seen_q[0], in_reset_i[p]};
       end
@@ -200,14 +223,10 @@ module sau_resp
       if (err_valid_d) begin
         err_rsp_q <= err_i[p].rsp;
       end
-      if (take_valid_d) begin
-        take_lock_q   <= take_lock_d;
-        take_ticket_q <= take_ticket_d;
-      end
       if (mid_valid_d) begin
         mid_rsp_q    <= mid_rsp_d;
-        mid_lock_q   <= take_lock_q;
-        mid_ticket_q <= take_ticket_q;
+        mid_lock_q   <= take_lock;
+        mid_ticket_q <= take_ticket;
       end
       if (out_valid_d) begin
         out_rsp_q <= rsp_t'(out_rsp_d);
@@ -247,10 +266,10 @@ module sau_resp
 
     // A waiting take is answered by its bank in the next cycle, not yet
     // marked granted.
-    assign bad_take_rsp[p] = g_port[p].take_valid_q
+    assign bad_take_rsp[p] = g_port[p].take_valid
                           && (!(|g_port[p].lock_hit)
                            || (g_port[p].mid_rsp_d.status != ST_OK)
-                           || (g_port[p].mid_rsp_d.data[TicketW-1:0] != g_port[p].take_ticket_q)
+                           || (g_port[p].mid_rsp_d.data[TicketW-1:0] != g_port[p].take_ticket)
                            || (g_port[p].mid_rsp_d.data[DataW-1:TakeGrantedBit+1] != '0));
   end
 
