@@ -198,6 +198,16 @@ busy in that cycle, because a pop is an accepted advance and a drop comes
 from a force-advance that acts. The mask therefore delays no completion,
 and the hand-off keeps its 4 cycles.
 
+A push is held in a staging register for one cycle, which keeps the late
+bank decision off the slot array. The register holds the pushing bank and the
+slot chosen in the push cycle, and the entry is written to that slot at the
+end of the next cycle. The staged entry counts as present for the room, the
+rise and the drop, so the queue behaves at its ports as if the entry were
+written at the end of the execute cycle. The lock and ticket of every bank's
+push are registered once for all requesters. The room is counted from its own
+copies of the staged push and of the slots that left, because it leaves the
+unit toward the ingress arbitration.
+
 3.6 sau_resp
 ------------
 

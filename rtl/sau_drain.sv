@@ -117,6 +117,21 @@ module sau_drain
   end
 
   // ==========================================================================
+  // Push staging
+  // ==========================================================================
+  // A push is held for one cycle in a staging register and written to its
+  // slot at the end of the next cycle. The staged entry counts as present for
+  // the room, the rise and the drop, so every port keeps its cycle. The late
+  // push then only decodes into a few bits per requester.
+  rel_entry_t [NumBanks-1:0] push_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      push_entry_q[b] <= {rel_push_i[b].lock, rel_push_i[b].ticket};
+    end
+  end
+
+  // ==========================================================================
   // Release queues
   // ==========================================================================
   for (genvar r = 0; r < NumReq; r++) begin : g_req
@@ -137,6 +152,8 @@ module sau_drain
     logic          [   Depth-1:0]            drop_hit_q;
     logic                                    accept_q;
     logic                                    drain_q;
+    logic          [NumBanks-1:0]            stage_bank_q;
+    logic          [   Depth-1:0]            stage_slot_q;
 
     // State as of this cycle, with last cycle's pop and drop applied
     logic          [   Depth-1:0]            valid_now;
@@ -159,35 +176,55 @@ module sau_drain
     // ------------------------------------------------------------------------
     // Push
     // ------------------------------------------------------------------------
-    logic          [NumBanks-1:0]            push_hit;
-    logic                                    push_valid;
-    rel_entry_t                              push_entry;
-    logic          [   Depth-1:0]            free_slot;
-    logic          [   Depth-1:0]            write;
+    logic [NumBanks-1:0] push_hit;
+    logic                push_valid;
 
     always_comb begin
-      push_entry = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
         push_hit[b] = rel_push_i[b].valid && (rel_push_i[b].req_id == ReqIdW'(r));
-        if (push_hit[b]) begin
-          push_entry = push_entry | {rel_push_i[b].lock, rel_push_i[b].ticket};
-        end
       end
     end
 
     assign push_valid = |push_hit;
+
+    // ------------------------------------------------------------------------
+    // Staged push
+    // ------------------------------------------------------------------------
+    // The staged entry goes to the slot chosen in its push cycle, which no
+    // other write can take in between.
+    logic                   stage_valid;
+    rel_entry_t             stage_entry;
+    logic       [Depth-1:0] write;
+    logic       [Depth-1:0] held;
+    logic       [Depth-1:0] free_slot;
+    rel_entry_t [Depth-1:0] entry_now;
+
+    always_comb begin
+      stage_entry = '0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (stage_bank_q[b]) begin
+          stage_entry = stage_entry | push_entry_q[b];
+        end
+      end
+    end
+
+    assign stage_valid = |stage_bank_q;
+    assign write       = stage_valid ? stage_slot_q : '0;
+    assign held        = valid_now | write;
+
+    for (genvar i = 0; i < Depth; i++) begin : g_entry_now
+      assign entry_now[i] = write[i] ? stage_entry : entry_q[i];
+    end
 
     // Lowest free slot
     always_comb begin
       logic taken;
       taken = 1'b0;
       for (int unsigned i = 0; i < Depth; i++) begin
-        free_slot[i] = !valid_now[i] && !taken;
-        taken        = taken || !valid_now[i];
+        free_slot[i] = !held[i] && !taken;
+        taken        = taken || !held[i];
       end
     end
-
-    assign write = push_valid ? free_slot : '0;
 
     // ------------------------------------------------------------------------
     // Pop
@@ -224,8 +261,8 @@ module sau_drain
       for (int unsigned b = 0; b < NumBanks; b++) begin
         drop_bank[b] = rel_drop_i[b].valid && (rel_drop_i[b].req_id == ReqIdW'(r));
         for (int unsigned i = 0; i < Depth; i++) begin
-          if (drop_bank[b] && (entry_q[i].lock == rel_drop_i[b].lock)) begin
-            drop_hit[i] = valid_now[i];
+          if (drop_bank[b] && (entry_now[i].lock == rel_drop_i[b].lock)) begin
+            drop_hit[i] = held[i];
           end
         end
       end
@@ -240,20 +277,20 @@ module sau_drain
     logic rise;
 
     assign ack_taken = drain_q && drain_ack_i[r];
-    assign rise      = !drain_q && !drain_ack_i[r] && quiet_done && |(valid_now & ~covered_now);
+    assign rise      = !drain_q && !drain_ack_i[r] && quiet_done && |(held & ~covered_now);
     assign drain_d   = rise || (drain_q && !ack_taken);
 
     // ------------------------------------------------------------------------
     // Entry update
     // ------------------------------------------------------------------------
-    // A rise covers every entry present now, and an acknowledgment completes
-    // every covered one. This cycle's pop and drop are left out here and
-    // applied through pop_hit_q and drop_hit_q, because both arrive late from
-    // the lock banks' decisions. A push only writes a slot that is empty now,
-    // so a written slot starts neither covered nor done without looking at
-    // the push.
-    assign valid_d   = valid_now | write;
-    assign covered_d = rise ? valid_now : covered_now;
+    // A rise covers every entry present now, the staged one included, and an
+    // acknowledgment completes every covered one. This cycle's pop and drop
+    // are left out here and applied through pop_hit_q and drop_hit_q, because
+    // both arrive late from the lock banks' decisions. The staged entry is
+    // written to a slot that is empty now, so it starts covered only by a rise
+    // and never done.
+    assign valid_d   = held;
+    assign covered_d = rise ? held : covered_now;
     assign done_d    = ack_taken ? covered_now : done_now;
 
     for (genvar i = 0; i < Depth; i++) begin : g_entry
@@ -296,36 +333,40 @@ module sau_drain
     // ------------------------------------------------------------------------
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q    <= '0;
-        covered_q  <= '0;
-        done_q     <= '0;
-        age_q      <= '0;
-        older_q    <= '0;
-        cand_q     <= '0;
-        stale_q    <= '0;
-        pop_hit_q  <= '0;
-        drop_hit_q <= '0;
-        accept_q   <= 1'b0;
-        drain_q    <= 1'b0;
+        valid_q      <= '0;
+        covered_q    <= '0;
+        done_q       <= '0;
+        age_q        <= '0;
+        older_q      <= '0;
+        cand_q       <= '0;
+        stale_q      <= '0;
+        pop_hit_q    <= '0;
+        drop_hit_q   <= '0;
+        accept_q     <= 1'b0;
+        drain_q      <= 1'b0;
+        stage_bank_q <= '0;
+        stage_slot_q <= '0;
       end else begin
-        valid_q    <= valid_d;
-        covered_q  <= covered_d;
-        done_q     <= done_d;
-        age_q      <= age_d;
-        older_q    <= older_d;
-        cand_q     <= cand_d;
-        stale_q    <= pop_bank | drop_bank;
-        pop_hit_q  <= pop_hit;
-        drop_hit_q <= drop_hit;
-        accept_q   <= rel_accept_i[r];
-        drain_q    <= drain_d;
+        valid_q      <= valid_d;
+        covered_q    <= covered_d;
+        done_q       <= done_d;
+        age_q        <= age_d;
+        older_q      <= older_d;
+        cand_q       <= cand_d;
+        stale_q      <= pop_bank | drop_bank;
+        pop_hit_q    <= pop_hit;
+        drop_hit_q   <= drop_hit;
+        accept_q     <= rel_accept_i[r];
+        drain_q      <= drain_d;
+        stage_bank_q <= push_hit;
+        stage_slot_q <= free_slot;
       end
     end
 
     always_ff @(posedge clk_i) begin
       for (int unsigned i = 0; i < Depth; i++) begin
         if (write[i]) begin
-          entry_q[i] <= push_entry;
+          entry_q[i] <= stage_entry;
         end
       end
     end
@@ -335,12 +376,27 @@ module sau_drain
     // ------------------------------------------------------------------------
     // Room
     // ------------------------------------------------------------------------
+    // The room leaves the unit, so it is counted from its own copies of the
+    // staged push and of the slots that left, away from the heavily loaded
+    // nets of the slot array.
+    logic              staged_q;
+    logic [ Depth-1:0] left_q;
     logic [CountW-1:0] used;
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        staged_q <= 1'b0;
+        left_q   <= '0;
+      end else begin
+        staged_q <= push_valid;
+        left_q   <= pop_hit | drop_hit;
+      end
+    end
+
     always_comb begin
-      used = CountW'(accept_q);
+      used = CountW'(accept_q) + CountW'(staged_q);
       for (int unsigned i = 0; i < Depth; i++) begin
-        used = used + CountW'(valid_now[i]);
+        used = used + CountW'(valid_q[i] && !left_q[i]);
       end
     end
 
@@ -373,9 +429,13 @@ module sau_drain
 
   for (genvar r = 0; r < NumReq; r++) begin : g_req_check
     assign bad_push[r] = !$onehot0(g_req[r].push_hit);
-    assign bad_push_full[r] = g_req[r].push_valid && (&g_req[r].valid_now);
+    assign bad_push_full[r] = (g_req[r].push_valid && (&g_req[r].held))
+                           || |(g_req[r].write & g_req[r].valid_now);
     assign bad_push_unasked[r] = g_req[r].push_valid && !g_req[r].accept_q;
-    assign bad_room[r] = (rel_accept_i[r] && !rel_room_o[r]) || (g_req[r].used > CountW'(Depth));
+    assign bad_room[r]         = (rel_accept_i[r] && !rel_room_o[r])
+                              || (g_req[r].used > CountW'(Depth))
+                              || (g_req[r].staged_q != g_req[r].stage_valid)
+                              || (g_req[r].left_q != (g_req[r].pop_hit_q | g_req[r].drop_hit_q));
     assign bad_pop[r] = |(g_req[r].pop_hit & ~(g_req[r].valid_now & g_req[r].done_now));
     assign bad_flags[r]        = |(g_req[r].covered_now & ~g_req[r].valid_now)
                               || |(g_req[r].done_now & ~g_req[r].covered_now);
