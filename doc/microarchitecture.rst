@@ -221,6 +221,16 @@ busy in that cycle, because a pop is an accepted advance and a drop comes
 from a force-advance that acts. The mask therefore delays no completion,
 and the hand-off keeps its 4 cycles.
 
+A push is held in a staging register for one cycle, which keeps the late
+bank decision off the slot array. The register holds the pushing bank and the
+slot chosen in the push cycle, and the entry is written to that slot at the
+end of the next cycle. The staged entry counts as present for the room, the
+rise and the drop, so the queue behaves at its ports as if the entry were
+written at the end of the execute cycle. The lock and ticket of every bank's
+push are registered once for all requesters. The room is counted from its own
+copies of the staged push and of the slots that left, because it leaves the
+unit toward the ingress arbitration.
+
 3.6 sau_resp
 ------------
 
@@ -239,6 +249,11 @@ Port                Dir    Type                        Meaning
 ``rsp_o``           out    ``rsp_t [N]``               port response
 ``bcast_o``         out    ``sau_bcast_t [NB]``        broadcast lanes
 ==================  =====  ==========================  ==============================================
+
+The lock and ticket of every bank's wait-entry write are registered once for
+all ports in ``a + 1``, and each port keeps only the bank that named it. In
+``a + 2`` the port reads its take's lock and ticket from that register and
+compares them with the grants.
 
 3.7 sau_timebase and sau_doorbell
 ---------------------------------
