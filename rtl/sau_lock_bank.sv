@@ -50,6 +50,16 @@ module sau_lock_bank
   localparam int unsigned NumEntries = Cfg.num_locks / NumBanks;
   localparam int unsigned IndexW = (NumEntries > 1) ? $clog2(NumEntries) : 1;
 
+  // The entry index is decoded in two groups of bits, low and high.
+  localparam int unsigned LowW = IndexW / 2;
+  localparam int unsigned NumLow = 1 << LowW;
+  localparam int unsigned NumHigh = 1 << (IndexW - LowW);
+
+  // The requester is decoded the same way.
+  localparam int unsigned ReqLowW = ReqIdW / 2;
+  localparam int unsigned NumReqLow = 1 << ReqLowW;
+  localparam int unsigned NumReqHigh = (NumReq + NumReqLow - 1) / NumReqLow;
+
   // Counters wrap at ticket_bits and the bits above stay zero.
   localparam logic [TicketW-1:0] TicketMask = TicketW'((1 << Cfg.ticket_bits) - 1);
 
@@ -75,10 +85,23 @@ module sau_lock_bank
   logic                             busy_q;
   logic                             busy_d;
 
+  // One-hot selects of the executing event, decoded on acceptance
+  logic            [    NumLow-1:0] exec_low_q;
+  logic            [    NumLow-1:0] exec_low_d;
+  logic            [   NumHigh-1:0] exec_high_q;
+  logic            [   NumHigh-1:0] exec_high_d;
+  logic            [NumEntries-1:0] exec_sel;
+  logic            [ NumReqLow-1:0] req_low_q;
+  logic            [ NumReqLow-1:0] req_low_d;
+  logic            [NumReqHigh-1:0] req_high_q;
+  logic            [NumReqHigh-1:0] req_high_d;
+  logic            [    NumReq-1:0] req_sel;
+
   // Skip loop: the candidate ticket and the lock's next value are kept in
   // registers so each step is one compare against the lookup answer.
   logic                             loop_active_q;
   logic            [   LockIdW-1:0] loop_lock_q;
+  logic            [NumEntries-1:0] loop_sel_q;
   logic            [   TicketW-1:0] loop_cand_q;
   logic            [   TicketW-1:0] loop_next_q;
   logic                             loop_active_d;
@@ -92,25 +115,54 @@ module sau_lock_bank
   sau_bcast_t                       bcast_q;
   sau_bcast_t                       bcast_d;
 
-  logic                             write_en;
-  index_t                           write_index;
+  logic            [NumEntries-1:0] write_en;
   sau_lock_entry_t                  write_entry;
 
   // ==========================================================================
   // Event register
   // ==========================================================================
+  // Table entry and requester are read in the execute cycle through one-hot
+  // selects. The event comes late from the bank arbitration, so the entry
+  // index and the requester are only decoded in two groups of bits here, and
+  // the groups are combined in the execute cycle.
+  always_comb begin
+    exec_low_d  = '0;
+    exec_high_d = '0;
+    req_low_d   = '0;
+    req_high_d  = '0;
+    for (int unsigned i = 0; i < NumLow; i++) begin
+      exec_low_d[i] = (32'(lock_index(evt_i.lock)) & (NumLow - 1)) == i;
+    end
+    for (int unsigned i = 0; i < NumHigh; i++) begin
+      exec_high_d[i] = (32'(lock_index(evt_i.lock)) >> LowW) == i;
+    end
+    for (int unsigned i = 0; i < NumReqLow; i++) begin
+      req_low_d[i] = (32'(evt_i.req_id) & (NumReqLow - 1)) == i;
+    end
+    for (int unsigned i = 0; i < NumReqHigh; i++) begin
+      req_high_d[i] = (32'(evt_i.req_id) >> ReqLowW) == i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_q <= '0;
+      evt_q       <= '0;
+      exec_low_q  <= '0;
+      exec_high_q <= '0;
+      req_low_q   <= '0;
+      req_high_q  <= '0;
     end else begin
-      evt_q <= evt_i;
+      evt_q       <= evt_i;
+      exec_low_q  <= exec_low_d;
+      exec_high_q <= exec_high_d;
+      req_low_q   <= req_low_d;
+      req_high_q  <= req_high_d;
     end
   end
 
   // ==========================================================================
   // Execute operands
   // ==========================================================================
-  index_t                        exec_index;
   sau_lock_entry_t               exec_entry;
   sau_wait_entry_t               req_wait;
   logic                          req_record_canceled;
@@ -120,23 +172,33 @@ module sau_lock_bank
   logic                          exec_valid;
   logic                          is_owner;
 
-  assign exec_index = lock_index(evt_q.lock);
-  assign exec_entry = table_q[exec_index];
+  for (genvar e = 0; e < NumEntries; e++) begin : g_exec_sel
+    assign exec_sel[e] = exec_low_q[e%NumLow] && exec_high_q[e/NumLow];
+  end
 
-  // Requester fields are selected by compare, so that supervisor commands,
-  // whose req_id can lie past the last requester, read zero.
+  for (genvar r = 0; r < NumReq; r++) begin : g_req_sel
+    assign req_sel[r] = req_low_q[r%NumReqLow] && req_high_q[r/NumReqLow];
+  end
+
+  always_comb begin
+    exec_entry = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      exec_entry = exec_entry | (table_q[e] & {$bits(sau_lock_entry_t) {exec_sel[e]}});
+    end
+  end
+
+  // Supervisor commands, whose req_id can lie past the last requester, have
+  // no requester select and read zero.
   always_comb begin
     req_wait            = '0;
     req_record_canceled = 1'b0;
     req_record_lock     = '0;
     req_in_reset        = 1'b0;
     for (int unsigned r = 0; r < NumReq; r++) begin
-      if (evt_q.req_id == ReqIdW'(r)) begin
-        req_wait            = wait_entry_i[r];
-        req_record_canceled = cancel_rec_i[r].canceled;
-        req_record_lock     = cancel_rec_i[r].lock;
-        req_in_reset        = in_reset_i[r];
-      end
+      req_wait            = req_wait | (wait_entry_i[r] & {$bits(sau_wait_entry_t) {req_sel[r]}});
+      req_record_canceled = req_record_canceled | (cancel_rec_i[r].canceled && req_sel[r]);
+      req_record_lock     = req_record_lock | (cancel_rec_i[r].lock & {LockIdW{req_sel[r]}});
+      req_in_reset        = req_in_reset | (in_reset_i[r] && req_sel[r]);
     end
   end
 
@@ -288,23 +350,39 @@ module sau_lock_bank
   // ==========================================================================
   // Skip loop
   // ==========================================================================
-  logic            step_free;
-  logic            step_grant;
-  logic            step_final;
-  sau_lock_entry_t loop_write;
+  // The waiter answers each lookup in the following cycle from registers, so
+  // the bank asks for the next step's ticket. The first lookup goes out with
+  // the advance in its check cycle, and later ones with each step. The first
+  // is formed from the event's ticket, which equals serving whenever the
+  // advance acts, to keep the table read out of the lookup.
+  logic            [TicketW-1:0] lookup_base;
+  logic                          step_free;
+  logic                          step_grant;
+  logic                          step_final;
+  sau_lock_entry_t               loop_entry;
+  sau_lock_entry_t               loop_write;
+
+  assign lookup_base     = loop_active_q ? loop_cand_q : evt_q.ticket;
+
+  assign lookup_o.valid  = busy_q;
+  assign lookup_o.lock   = loop_active_q ? loop_lock_q : evt_q.lock;
+  assign lookup_o.ticket = ticket_inc(lookup_base);
 
   assign step_free       = loop_cand_q == loop_next_q;
-  assign step_grant      = !step_free && lookup_i.hit && lookup_i.live;
+  assign step_grant      = !step_free && lookup_i.live;
   assign step_final      = step_free || step_grant;
-
-  assign lookup_o.valid  = loop_active_q;
-  assign lookup_o.lock   = loop_lock_q;
-  assign lookup_o.ticket = loop_cand_q;
 
   assign consume_o       = loop_active_q && !step_free && lookup_i.hit;
 
   always_comb begin
-    loop_write         = table_q[lock_index(loop_lock_q)];
+    loop_entry = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      loop_entry = loop_entry | (table_q[e] & {$bits(sau_lock_entry_t) {loop_sel_q[e]}});
+    end
+  end
+
+  always_comb begin
+    loop_write         = loop_entry;
     loop_write.serving = loop_cand_q;
     loop_write.state   = LOCK_FREE;
     loop_write.owner   = '0;
@@ -335,10 +413,10 @@ module sau_lock_bank
     loop_cand_d   = loop_cand_q;
     if (loop_start) begin
       loop_active_d = 1'b1;
-      loop_cand_d   = ticket_inc(exec_entry.serving);
+      loop_cand_d   = lookup_o.ticket;
     end else if (loop_active_q) begin
       loop_active_d = !step_final;
-      loop_cand_d   = ticket_inc(loop_cand_q);
+      loop_cand_d   = lookup_o.ticket;
     end
   end
 
@@ -346,6 +424,7 @@ module sau_lock_bank
     if (!rst_ni) begin
       loop_active_q <= 1'b0;
       loop_lock_q   <= '0;
+      loop_sel_q    <= '0;
       loop_cand_q   <= '0;
       loop_next_q   <= '0;
     end else begin
@@ -353,6 +432,7 @@ module sau_lock_bank
       loop_cand_q   <= loop_cand_d;
       if (loop_start) begin
         loop_lock_q <= evt_q.lock;
+        loop_sel_q  <= exec_sel;
         loop_next_q <= exec_entry.next;
       end
     end
@@ -382,24 +462,19 @@ module sau_lock_bank
   // Lock table
   // ==========================================================================
   // The loop runs only while the bank takes no event, so the two writers
-  // never meet.
-  always_comb begin
-    if (loop_active_q && step_final) begin
-      write_en    = 1'b1;
-      write_index = lock_index(loop_lock_q);
-      write_entry = loop_write;
-    end else begin
-      write_en    = exec_write_en;
-      write_index = exec_index;
-      write_entry = exec_write;
-    end
-  end
+  // never meet and the loop register alone picks the writer.
+  assign write_entry  = loop_active_q ? loop_write : exec_write;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_q <= '0;
-    end else if (write_en) begin
-      table_q[write_index] <= write_entry;
+  for (genvar e = 0; e < NumEntries; e++) begin : g_table
+    assign write_en[e] = loop_active_q ? (step_final && loop_sel_q[e])
+                                       : (exec_write_en && exec_sel[e]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        table_q[e] <= '0;
+      end else if (write_en[e]) begin
+        table_q[e] <= write_entry;
+      end
     end
   end
 

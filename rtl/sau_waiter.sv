@@ -46,38 +46,70 @@ module sau_waiter
   // ==========================================================================
   // Lookup
   // ==========================================================================
-  logic [NumBanks-1:0][NumReq-1:0] entry_match;
-  logic [NumBanks-1:0][NumReq-1:0] record_match;
-  logic [NumBanks-1:0][NumReq-1:0] live_match;
+  // A lookup names the ticket of the bank's next loop step, and its answer
+  // is registered for that step. While a loop runs, the looked-up lock sees
+  // no set or cancel, and a consume or another bank's write never reaches
+  // the holder of the next ticket. The one change left is a requester reset,
+  // which moves a waiting entry into the record or marks it canceled, and it
+  // is followed here.
+  logic [NumBanks-1:0][NumReq-1:0] entry_hit_q;
+  logic [NumBanks-1:0][NumReq-1:0] record_hit_q;
+  logic [NumBanks-1:0][NumReq-1:0] waiting_q;
+  logic [NumBanks-1:0][NumReq-1:0] entry_hit_d;
+  logic [NumBanks-1:0][NumReq-1:0] record_hit_d;
+  logic [NumBanks-1:0][NumReq-1:0] waiting_d;
+  logic [NumBanks-1:0][NumReq-1:0] holder;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_lookup
     for (genvar r = 0; r < NumReq; r++) begin : g_req
-      assign entry_match[bank][r] = lookup_i[bank].valid
-                                 && (entry_q[r].state != WAIT_FREE)
-                                 && (entry_q[r].lock == lookup_i[bank].lock)
-                                 && (entry_q[r].ticket == lookup_i[bank].ticket);
+      logic entry_on;
+      logic record_on;
+      logic to_record;
 
-      assign record_match[bank][r] = lookup_i[bank].valid
-                                  && record_q[r].canceled
-                                  && (record_q[r].lock == lookup_i[bank].lock)
-                                  && (record_q[r].ticket == lookup_i[bank].ticket);
+      assign entry_on = lookup_i[bank].valid
+                     && (entry_q[r].state != WAIT_FREE)
+                     && (entry_q[r].lock == lookup_i[bank].lock)
+                     && (entry_q[r].ticket == lookup_i[bank].ticket);
 
-      assign live_match[bank][r] = entry_match[bank][r]
-                                && (entry_q[r].state == WAIT_WAITING)
-                                && !in_reset_i[r];
+      assign record_on = lookup_i[bank].valid
+                      && record_q[r].canceled
+                      && (record_q[r].lock == lookup_i[bank].lock)
+                      && (record_q[r].ticket == lookup_i[bank].ticket);
+
+      assign to_record = in_reset_i[r]
+                      && (entry_q[r].state == WAIT_WAITING)
+                      && !record_q[r].canceled;
+
+      assign entry_hit_d[bank][r] = entry_on && !to_record;
+      assign record_hit_d[bank][r] = record_on || (entry_on && to_record);
+      assign waiting_d[bank][r] = entry_on && (entry_q[r].state == WAIT_WAITING) && !in_reset_i[r];
     end
+
+    assign holder[bank] = entry_hit_q[bank] | record_hit_q[bank];
 
     // Tickets are unique per lock, so at most one requester matches and the
     // index can be formed by OR.
     always_comb begin
       lookup_o[bank]      = '0;
-      lookup_o[bank].hit  = |(entry_match[bank] | record_match[bank]);
-      lookup_o[bank].live = |live_match[bank];
+      lookup_o[bank].hit  = |holder[bank];
+      lookup_o[bank].live = |(waiting_q[bank] & ~in_reset_i);
       for (int unsigned r = 0; r < NumReq; r++) begin
-        if (entry_match[bank][r] || record_match[bank][r]) begin
+        if (holder[bank][r]) begin
           lookup_o[bank].req_id = lookup_o[bank].req_id | ReqIdW'(r);
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_hit_q  <= '0;
+      record_hit_q <= '0;
+      waiting_q    <= '0;
+    end else begin
+      entry_hit_q  <= entry_hit_d;
+      record_hit_q <= record_hit_d;
+      waiting_q    <= waiting_d;
     end
   end
 
@@ -101,14 +133,14 @@ module sau_waiter
                                  && (wait_set_i[bank].req_id == ReqIdW'(unsigned'(r)));
       assign cancel_by_bank[r][bank] = wait_cancel_i[bank].valid
                                     && (wait_cancel_i[bank].req_id == ReqIdW'(unsigned'(r)));
-      assign consume_by_bank[r][bank] = consume_i[bank] && entry_match[bank][r];
+      assign consume_by_bank[r][bank] = consume_i[bank] && entry_hit_q[bank][r];
     end
 
     always_comb begin
       record_consume[r] = 1'b0;
       set_cmd[r]        = '0;
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        record_consume[r] = record_consume[r] || (consume_i[bank] && record_match[bank][r]);
+        record_consume[r] = record_consume[r] || (consume_i[bank] && record_hit_q[bank][r]);
         if (set_by_bank[r][bank]) begin
           set_cmd[r] = wait_set_i[bank];
         end
@@ -165,7 +197,7 @@ module sau_waiter
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_lookup_check
     // One holder per lock and ticket
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-        {entry_match[bank], record_match[bank]}
+        {entry_hit_q[bank], record_hit_q[bank]}
     ))
     else $error("lookup of bank %0d hit more than one entry or record", bank);
 

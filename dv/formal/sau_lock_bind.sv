@@ -23,8 +23,11 @@ bind sau_lock_bank sau_lock_props #(
   .rsp_next_i    (rsp_d),
   .cmd_rsp_next_i(cmd_rsp_d),
   .exec_i        (evt_q),
+  .exec_sel_i    (exec_sel),
+  .req_sel_i     (req_sel),
   .loop_active_i (loop_active_q),
   .loop_lock_i   (loop_lock_q),
   .loop_cand_i   (loop_cand_q),
-  .loop_next_i   (loop_next_q)
+  .loop_next_i   (loop_next_q),
+  .loop_sel_i    (loop_sel_q)
 );

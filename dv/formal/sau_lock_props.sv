@@ -32,10 +32,13 @@ module sau_lock_props
   input sau_result_t                                            rsp_next_i,
   input sau_cmd_rsp_t                                           cmd_rsp_next_i,
   input sau_lock_evt_t                                          exec_i,
+  input logic            [Cfg.num_locks/Cfg.num_lock_banks-1:0] exec_sel_i,
+  input logic            [                     Cfg.num_req-1:0] req_sel_i,
   input logic                                                   loop_active_i,
   input logic            [                         LockIdW-1:0] loop_lock_i,
   input logic            [                         TicketW-1:0] loop_cand_i,
-  input logic            [                         TicketW-1:0] loop_next_i
+  input logic            [                         TicketW-1:0] loop_next_i,
+  input logic            [Cfg.num_locks/Cfg.num_lock_banks-1:0] loop_sel_i
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -325,6 +328,7 @@ module sau_lock_props
   logic [LockIdW-1:0] step_lock_q;
   logic               advance_q;
   logic               advance_acts_q;
+  sau_lookup_t        lookup_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -336,6 +340,7 @@ module sau_lock_props
       step_lock_q    <= '0;
       advance_q      <= 1'b0;
       advance_acts_q <= 1'b0;
+      lookup_q       <= '0;
     end else begin
       step_q         <= loop_q;
       final_q        <= step_final;
@@ -344,6 +349,7 @@ module sau_lock_props
       step_lock_q    <= step_lock;
       advance_q      <= exec_advance;
       advance_acts_q <= advance_acts;
+      lookup_q       <= lookup_i;
     end
   end
 
@@ -372,7 +378,7 @@ module sau_lock_props
         age_q       <= count_t'(1);
         open_lock_q <= evt_i.lock;
       end else if (open_q) begin
-        if (bcast_i.valid || ((age_q == count_t'(2)) && !lookup_i.valid)) begin
+        if (bcast_i.valid || ((age_q == count_t'(2)) && !loop_active_i)) begin
           open_q <= 1'b0;
         end
         if (age_q != '1) begin
@@ -380,7 +386,7 @@ module sau_lock_props
         end
       end
 
-      if (!lookup_i.valid) begin
+      if (!loop_active_i) begin
         steps_q <= '0;
       end else if (steps_q != '1) begin
         steps_q <= steps_q + count_t'(1);
@@ -492,8 +498,8 @@ module sau_lock_props
   assign order_take_wait  = (state_q[exec_index] != LOCK_FREE) && (rsp_ticket == next_q[exec_index])
                          && wait_set_i.valid && same_ticket(wait_set_i.ticket, rsp_ticket)
                          && (wait_set_i.lock == exec_q.lock);
-  assign order_lookup     = lookup_i.valid == loop_q;
-  assign order_cand       = (lookup_i.lock == step_lock) && same_ticket(lookup_i.ticket, loop_cand_q);
+  assign order_lookup     = !loop_q || lookup_q.valid;
+  assign order_cand       = (lookup_q.lock == step_lock) && same_ticket(lookup_q.ticket, loop_cand_q);
   assign order_grant      = step_grant && (grant_i.lock == step_lock) && (grant_i.req_id == live_req)
                          && same_ticket(grant_i.ticket, loop_cand_q);
   assign order_final      = bcast_i.valid && (bcast_i.lock == step_lock_q)
@@ -526,12 +532,12 @@ module sau_lock_props
   logic handoff_bcast;
   logic handoff_busy;
 
-  assign handoff_acts  = lookup_i.valid == advance_acts_q;
+  assign handoff_acts  = loop_active_i == advance_acts_q;
   assign handoff_force = cmd_rsp_next_i.status == (force_acts ? ST_OK : ST_STALE);
   assign handoff_steps = steps_q < count_t'(NumReq);
   assign handoff_bound = age_q <= count_t'(HandOff);
   assign handoff_bcast = open_q && (age_q >= count_t'(3)) && (bcast_i.lock == open_lock_q);
-  assign handoff_busy  = busy_i == (open_q && ((age_q == count_t'(1)) || lookup_i.valid));
+  assign handoff_busy  = busy_i == (open_q && ((age_q == count_t'(1)) || loop_active_i));
 
   // ==========================================================================
   // Invariants
@@ -552,11 +558,15 @@ module sau_lock_props
   logic inv_step;
   logic tickets_books;
 
-  assign inv_exec = exec_i == exec_q;
+  assign inv_exec = (exec_i == exec_q)
+                 && (!exec_q.valid
+                     || ((exec_sel_i == NumEntries'(32'(1) << index_of(exec_q.lock)))
+                         && (req_sel_i == NumReq'(32'(1) << exec_q.req_id))));
 
   assign inv_loop = (loop_active_i == loop_q)
                  && (!loop_q || ((loop_lock_i == step_lock) && same_ticket(loop_cand_i, loop_cand_q)
-                                 && same_ticket(loop_next_i, loop_next)));
+                                 && same_ticket(loop_next_i, loop_next)
+                                 && (loop_sel_i == NumEntries'(32'(1) << loop_index_q))));
 
   assign inv_window = !loop_q
                    || ((tkt_t'(loop_cand_q - loop_serving) != '0)
@@ -687,7 +697,7 @@ module sau_lock_props
 `ifdef SAU_PROVE_HANDOFF
   handoff_acts_a:  assert property (@(posedge clk_i) !rst_ni || !advance_q || handoff_acts);
   handoff_force_a: assert property (@(posedge clk_i) !rst_ni || !force_check || handoff_force);
-  handoff_steps_a: assert property (@(posedge clk_i) !rst_ni || !lookup_i.valid || handoff_steps);
+  handoff_steps_a: assert property (@(posedge clk_i) !rst_ni || !loop_active_i || handoff_steps);
   handoff_bound_a: assert property (@(posedge clk_i) !rst_ni || !open_q || handoff_bound);
   handoff_bcast_a: assert property (@(posedge clk_i) !rst_ni || !bcast_i.valid || handoff_bcast);
   handoff_busy_a:  assert property (@(posedge clk_i) !rst_ni || handoff_busy);
@@ -724,7 +734,7 @@ module sau_lock_props
   bcast_c:          cover property (@(posedge clk_i) rst_ni && bcast_i.valid);
 
   // Longest hand-off
-  steps_c:          cover property (@(posedge clk_i) rst_ni && lookup_i.valid
+  steps_c:          cover property (@(posedge clk_i) rst_ni && loop_active_i
                                     && (steps_q == count_t'(NumReq - 1)));
   bound_c:          cover property (@(posedge clk_i) rst_ni && bcast_i.valid
                                     && (age_q == count_t'(HandOff)));
@@ -759,11 +769,11 @@ module sau_lock_props
   else $error("take waits on lock %0d with ticket %0d", exec_q.lock, rsp_ticket);
 
   order_lookup_a: assert property (@(posedge clk_i) disable iff (!rst_ni) order_lookup)
-  else $error("skip loop step of bank %0d out of an advance", BankId);
+  else $error("skip loop step of bank %0d without its lookup", BankId);
 
   order_cand_a: assert property (@(posedge clk_i) disable iff (!rst_ni) loop_q |-> order_cand)
   else $error("skip loop of lock %0d at ticket %0d, expected %0d",
-              lookup_i.lock, lookup_i.ticket, loop_cand_q);
+              lookup_q.lock, lookup_q.ticket, loop_cand_q);
 
   order_grant_a: assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i.valid == step_grant)
   else $error("ticket %0d of lock %0d granted out of turn or not granted", loop_cand_q, step_lock);
@@ -819,8 +829,8 @@ module sau_lock_props
   else $error("force-advance of lock %0d answered %0s", exec_q.lock, cmd_rsp_next_i.status.name());
 
   handoff_steps_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                    lookup_i.valid |-> handoff_steps)
-  else $error("skip loop of lock %0d longer than %0d steps", lookup_i.lock, NumReq);
+                                    loop_active_i |-> handoff_steps)
+  else $error("skip loop of lock %0d longer than %0d steps", loop_lock_i, NumReq);
 
   handoff_bound_a: assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> handoff_bound)
   else $error("no broadcast within %0d cycles of the advance of lock %0d", HandOff, open_lock_q);
