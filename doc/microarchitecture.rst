@@ -142,14 +142,29 @@ Port                Dir    Type                        Meaning
 ``cancel_rec_i``    in     ``sau_cancel_rec_t [N]``    canceled records at the start of the cycle
 ``wait_set_o``      out    ``sau_wait_set_t``          take that waits, in ``a + 1``
 ``wait_cancel_o``   out    ``sau_wait_cancel_t``       cancel, in ``a + 1``
-``lookup_o``        out    ``sau_lookup_t``            loop step lookup
-``lookup_i``        in     ``sau_lookup_hit_t``        its answer, same cycle
+``lookup_o``        out    ``sau_lookup_t``            lock and ticket of the next loop step
+``lookup_i``        in     ``sau_lookup_hit_t``        answer for the current step, registered
 ``consume_o``       out    1                           free the entry or record that was hit
 ``lock_table_o``    out    ``sau_lock_entry_t [64]``   registered lock table, for the fairness monitor
 ==================  =====  ==========================  ==============================================
 
 A force-advance that acts leaves its lock RELEASING with no owner until the
 final loop step, so the old holder's hold ends in its execute cycle.
+
+The requester of an event is decoded into a one-hot select when the event is
+registered. The table index is decoded there in two groups of bits, and the
+execute cycle combines the groups into a one-hot entry select with one gate.
+The lock entry and the requester's wait entry and record are read through
+these selects. The loop keeps the select of its own lock, so the final step
+writes that one entry without a decode.
+
+A lookup is sent one cycle ahead of the step that uses it. In the check cycle
+``a + 1`` it names the event's lock and ticket + 1, which is serving + 1
+whenever the advance acts, and in each step it names the loop's lock and the
+candidate + 1. ``lookup_o.valid`` is the busy register, so a lookup also goes
+out in a cycle that no step follows, and its answer is then unused. The step
+compares the candidate with next, reads the registered answer and raises
+``consume_o`` in the same cycle.
 
 3.4 sau_waiter
 --------------
@@ -164,15 +179,26 @@ Port                Dir    Type                        Meaning
 ``cancel_rec_o``    out    ``sau_cancel_rec_t [N]``    registered records
 ``wait_set_i``      in     ``sau_wait_set_t [NB]``     from each bank
 ``wait_cancel_i``   in     ``sau_wait_cancel_t [NB]``  from each bank
-``lookup_i``        in     ``sau_lookup_t [NB]``       one lookup port per bank
+``lookup_i``        in     ``sau_lookup_t [NB]``       one lookup port per bank, for the next cycle
 ``lookup_o``        out    ``sau_lookup_hit_t [NB]``   hit, live WAITING of a requester not in reset
-``consume_i``       in     ``[NB]``                    free what the lookup hit
+``consume_i``       in     ``[NB]``                    free what the registered lookup hit
 ==================  =====  ==========================  ==============================================
 
 A hit that is not live (canceled record, CANCELED entry, or WAITING entry
 of a requester in reset) is skipped by the bank. A requester reset cancels
 the WAITING entry at the end of the cycle unless a bank consumes it in the
 same cycle.
+
+Each lookup port compares the lock and ticket with every entry and record in
+the cycle of the lookup and registers, per requester, whether the entry or
+the record holds the ticket and whether the entry is WAITING. The answer in
+the next cycle is formed from these registers and ``in_reset_i`` of that
+cycle. The registers stay exact because little can move the looked-up ticket
+in between. Sets and cancels of a lock come only from its own bank,
+which executes no event while its loop runs, and a consume frees the holder
+of a different ticket. A requester reset is the one change, and it moves the
+WAITING entry into the record, or marks the entry CANCELED when the record is
+taken. The registers follow that move.
 
 3.5 sau_drain
 -------------
