@@ -23,7 +23,7 @@ coverage_off -file "*rtl/sau_ingress.sv" -lines 58-61
 
 // Unused event kinds in the lock bank
 // The event kind is three bits wide and kinds 6 and 7 are never produced.
-coverage_off -file "*rtl/sau_lock_bank.sv" -lines 282-283
+coverage_off -file "*rtl/sau_lock_bank.sv" -lines 344-345
 
 // Class slot check in the register decode
 // With four classes every two-bit slot is in range.
