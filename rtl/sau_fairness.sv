@@ -75,6 +75,7 @@ module sau_fairness
   localparam int unsigned SliceTree = 1 << $clog2(NumSlices);
   localparam int unsigned PartW = $clog2(SliceSize + 1);
   localparam int unsigned TotalW = $clog2(NumItems + 1);
+  localparam int unsigned CountLowW = TotalW + 1;
 
   typedef logic [StampW-1:0] stamp_t;
   typedef logic [LengthW-1:0] length_t;
@@ -154,6 +155,19 @@ module sau_fairness
       end
     end
     return level[0];
+  endfunction
+
+  // Counter plus a lane total. The upper part is incremented from the
+  // counter register alone and the carry of the low add only selects it,
+  // which keeps the 32-bit carry chain off the slice total.
+  function automatic logic [CountW-1:0] count_add(logic [CountW-1:0] count,
+                                                  logic [TotalW-1:0] total);
+    logic [         CountLowW:0] low;
+    logic [CountW-CountLowW-1:0] high;
+
+    low  = {1'b0, count[CountLowW-1:0]} + (CountLowW + 1)'(total);
+    high = count[CountW-1:CountLowW];
+    return {low[CountLowW] ? high + 1'b1 : high, low[CountLowW-1:0]};
   endfunction
 
   function automatic logic [GroupSize-1:0] lowest_member(logic [GroupSize-1:0] bits);
@@ -444,9 +458,9 @@ module sau_fairness
       reflagged_q    <= '0;
       class_events_q <= '0;
     end else begin
-      reflagged_q <= reflagged_q + CountW'(lane_total[ReflagLane]);
+      reflagged_q <= count_add(reflagged_q, lane_total[ReflagLane]);
       for (int unsigned k = 0; k < NumClasses; k++) begin
-        class_events_q[k] <= class_events_q[k] + CountW'(lane_total[k]);
+        class_events_q[k] <= count_add(class_events_q[k], lane_total[k]);
       end
     end
   end
