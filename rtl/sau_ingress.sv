@@ -66,45 +66,44 @@ module sau_ingress
   // ==========================================================================
   // Port queues
   // ==========================================================================
-  logic        [NumReq-1:0]              head_valid;
-  req_t        [NumReq-1:0]              head_req;
-  sau_target_e [NumReq-1:0]              head_target;
-  logic        [NumReq-1:0][LaneIdW-1:0] head_lane;
-  logic        [NumReq-1:0][BankIdW-1:0] head_bank;
-  sau_status_e [NumReq-1:0]              head_status;
-  logic        [NumReq-1:0][AgeBits-1:0] head_age;
-  logic        [NumReq-1:0]              pop;
+  logic        [NumReq-1:0]               head_valid;
+  req_t        [NumReq-1:0]               head_req;
+  sau_target_e [NumReq-1:0]               head_target;
+  logic        [NumReq-1:0][NumLanes-1:0] head_lane_hot;
+  logic        [NumReq-1:0][NumBanks-1:0] head_bank_hot;
+  logic        [NumReq-1:0]               is_release;
+  sau_status_e [NumReq-1:0]               head_status;
+  logic        [NumReq-1:0][ AgeBits-1:0] head_age;
+  logic        [NumReq-1:0]               pop;
 
   for (genvar r = 0; r < NumReq; r++) begin : g_port
     sau_port_queue #(
       .Cfg  (Cfg),
       .req_t(req_t)
     ) u_queue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .in_reset_i   (in_reset_i[r]),
-      .valid_i      (req_valid_i[r]),
-      .ready_o      (req_ready_o[r]),
-      .req_i        (req_i[r]),
-      .head_valid_o (head_valid[r]),
-      .head_req_o   (head_req[r]),
-      .head_target_o(head_target[r]),
-      .head_lane_o  (head_lane[r]),
-      .head_bank_o  (head_bank[r]),
-      .head_status_o(head_status[r]),
-      .head_age_o   (head_age[r]),
-      .pop_i        (pop[r])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_reset_i     (in_reset_i[r]),
+      .valid_i        (req_valid_i[r]),
+      .ready_o        (req_ready_o[r]),
+      .req_i          (req_i[r]),
+      .head_valid_o   (head_valid[r]),
+      .head_req_o     (head_req[r]),
+      .head_target_o  (head_target[r]),
+      .head_lane_hot_o(head_lane_hot[r]),
+      .head_bank_hot_o(head_bank_hot[r]),
+      .head_release_o (is_release[r]),
+      .head_status_o  (head_status[r]),
+      .head_age_o     (head_age[r]),
+      .pop_i          (pop[r])
     );
   end
 
   // ==========================================================================
   // Candidates
   // ==========================================================================
-  logic [  NumReq-1:0]                          mem_head;
-  logic [  NumReq-1:0]                          lock_head;
   logic [  NumReq-1:0]                          db_head;
   logic [  NumReq-1:0]                          err_accept;
-  logic [  NumReq-1:0]                          is_release;
   logic [NumLanes-1:0][NumReq-1:0]              lane_req;
   logic [NumBanks-1:0][NumReq-1:0]              bank_head;
   logic [NumBanks-1:0][NumReq-1:0]              bank_compl;
@@ -115,24 +114,20 @@ module sau_ingress
 
   always_comb begin
     for (int unsigned r = 0; r < NumReq; r++) begin
-      mem_head[r]   = head_valid[r] && (head_target[r] == TGT_MEM);
-      lock_head[r]  = head_valid[r] && (head_target[r] == TGT_LOCK);
       db_head[r]    = head_valid[r] && (head_target[r] == TGT_DB);
       err_accept[r] = head_valid[r] && (head_target[r] == TGT_ERR);
-      is_release[r] = head_req[r].op == OP_RELEASE;
     end
 
     for (int unsigned k = 0; k < NumLanes; k++) begin
       for (int unsigned r = 0; r < NumReq; r++) begin
-        lane_req[k][r] = mem_head[r] && (head_lane[r] == LaneIdW'(k));
+        lane_req[k][r] = head_valid[r] && head_lane_hot[r][k];
       end
     end
 
     // A release is offered only while its release queue has room
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned r = 0; r < NumReq; r++) begin
-        bank_head[b][r] = lock_head[r] && (head_bank[r] == BankIdW'(b))
-            && (!is_release[r] || rel_room_i[r]);
+        bank_head[b][r] = head_valid[r] && head_bank_hot[r][b] && (!is_release[r] || rel_room_i[r]);
         bank_compl[b][r] = rel_cand_i[b][r].valid && !advance_hold_i[b];
         compl_age[b][r] = clamp_age(rel_cand_i[b][r].age);
       end
