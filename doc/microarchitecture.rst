@@ -88,6 +88,11 @@ Port                Dir    Type                            Meaning
 ``advance_hold_i``  in     ``[NB]``                        no completion or force-advance for this bank
 ==================  =====  ==============================  ===============================================
 
+Each port queue keeps the steering fields of its head in a register beside
+the storage: the target, the error status, a release flag and the lane and
+lock bank decoded one-hot. The pop selects only these fields. The request
+fields are read from storage at the read pointer.
+
 Each port head keeps a saturating age counter that is zero in its first
 cycle as head. A completion candidate carries its age from ``sau_drain``.
 The bank picks the largest age, then the lower requester, then the
@@ -260,7 +265,10 @@ two-level priority pick.
 The class and reflag counters are a three-stage pipeline. The flags of
 cycle ``c`` are registered as one vector per class and one for reflags, the
 vectors are summed in slices of 32 items at the end of ``c + 1``, and the
-slice sums are added into the 32-bit counters at the end of ``c + 2``. The
+slice sums are added into the 32-bit counters at the end of ``c + 2``. Each
+counter adds the lane total into its low bits, one more than the total has,
+and the carry selects the upper bits either as they are or incremented from
+the counter register. The
 FIFO head, the counters and the event-logged pulse go to ``sau_regs``.
 
 3.10 sau_fabric_if
