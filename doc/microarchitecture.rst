@@ -263,9 +263,10 @@ from the stamp directly. Records move into the event FIFO one per cycle by a
 two-level priority pick.
 
 The class and reflag counters are a three-stage pipeline. The flags of
-cycle ``c`` are registered as one vector per class and one for reflags, the
-vectors are summed in slices of 32 items at the end of ``c + 1``, and the
-slice sums are added into the 32-bit counters at the end of ``c + 2``. Each
+cycle ``c`` are registered as one vector per class and one for reflags, each
+vector is counted in slices of 32 items and the slice sums are totalled at
+the end of ``c + 1``, and the totals are added into the 32-bit counters at
+the end of ``c + 2``. Each
 counter adds the lane total into its low bits, one more than the total has,
 and the carry selects the upper bits either as they are or incremented from
 the counter register. The

@@ -157,9 +157,8 @@ module sau_fairness
     return level[0];
   endfunction
 
-  // Counter plus a lane total. The upper part is incremented from the
-  // counter register alone and the carry of the low add only selects it,
-  // which keeps the 32-bit carry chain off the slice total.
+  // Counter plus a lane total. The carry of the low add selects the upper
+  // part as it is or incremented from the counter register.
   function automatic logic [CountW-1:0] count_add(logic [CountW-1:0] count,
                                                   logic [TotalW-1:0] total);
     logic [         CountLowW:0] low;
@@ -399,8 +398,8 @@ module sau_fairness
   // Counters
   // ==========================================================================
   // A flag of cycle c is counted at the end of c + 2. The lane vectors are
-  // registered in c and summed in slices in c + 1, which keeps the popcount
-  // of all items and the 32-bit add off the flag compare.
+  // registered in c and counted in c + 1, which keeps the popcount of all
+  // items off both the flag compare and the 32-bit add.
   logic [NumLanes-1:0][NumItems-1:0] lane_flag;
   logic [NumLanes-1:0][NumItems-1:0] lane_flag_q;
 
@@ -423,44 +422,42 @@ module sau_fairness
     end
   end
 
-  // Slice sums
-  logic [NumLanes-1:0][NumSlices-1:0][PartW-1:0] part_sum_q;
+  // Lane totals
+  logic [NumLanes-1:0][TotalW-1:0] lane_total_q;
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_part
-    logic [PaddedSlices-1:0] padded;
+    logic [PaddedSlices-1:0]            padded;
+    logic [   NumSlices-1:0][PartW-1:0] part_sum;
 
     assign padded = PaddedSlices'(lane_flag_q[k]);
 
+    always_comb begin
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        part_sum[s] = slice_count(padded[s*SliceSize+:SliceSize]);
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        part_sum_q[k] <= '0;
+        lane_total_q[k] <= '0;
       end else begin
-        for (int unsigned s = 0; s < NumSlices; s++) begin
-          part_sum_q[k][s] <= slice_count(padded[s*SliceSize+:SliceSize]);
-        end
+        lane_total_q[k] <= slice_total(part_sum);
       end
     end
   end
 
   // Counter add
-  logic [  NumLanes-1:0][TotalW-1:0] lane_total;
   logic [    CountW-1:0]             reflagged_q;
   logic [NumClasses-1:0][CountW-1:0] class_events_q;
-
-  always_comb begin
-    for (int unsigned k = 0; k < NumLanes; k++) begin
-      lane_total[k] = slice_total(part_sum_q[k]);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reflagged_q    <= '0;
       class_events_q <= '0;
     end else begin
-      reflagged_q <= count_add(reflagged_q, lane_total[ReflagLane]);
+      reflagged_q <= count_add(reflagged_q, lane_total_q[ReflagLane]);
       for (int unsigned k = 0; k < NumClasses; k++) begin
-        class_events_q[k] <= count_add(class_events_q[k], lane_total[k]);
+        class_events_q[k] <= count_add(class_events_q[k], lane_total_q[k]);
       end
     end
   end
@@ -649,12 +646,8 @@ module sau_fairness
   // verilog_format: on
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane_check
-    for (genvar s = 0; s < NumSlices; s++) begin : g_slice
-      localparam int unsigned Members = (s == NumSlices - 1) ? NumItems - s * SliceSize : SliceSize;
-
-      assert property (@(posedge clk_i) disable iff (!rst_ni) part_sum_q[k][s] <= PartW'(Members))
-      else $error("slice sum %0d of lane %0d above its %0d items", part_sum_q[k][s], k, Members);
-    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lane_total_q[k] <= TotalW'(NumItems))
+    else $error("lane %0d total %0d above its %0d items", k, lane_total_q[k], NumItems);
 
     // verilog_format: off
     assert property (@(posedge clk_i) disable iff (!rst_ni)
