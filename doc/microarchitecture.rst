@@ -112,41 +112,18 @@ Port                Dir    Type                    Meaning
 ``res_o``           out    ``sau_result_t``        old value, valid in ``a + 3``
 ==================  =====  ======================  ==================================================
 
-Stages: ``a + 1`` presents the read address and decodes the operation,
-``a + 2`` selects the old word with forwarding, ``a + 3`` executes into the
-write-back register, and the RAM is written from that register in ``a + 4``.
-Writing from a register keeps the ALU off the write-data pins of the four
-macros of a lane.
+Stages: ``a + 1`` presents the read address, ``a + 2`` selects the operand
+with forwarding, ``a + 3`` executes into the write-back register, and the
+RAM is written from that register in ``a + 4``. Forwarding draws on the
+execute stage, the write-back register and the register of the word written
+in the previous cycle, so every operation sees the result of every operation
+accepted before it. Writing from a register keeps the ALU off the write-data
+pins of the four macros of a lane.
 
-Every operation sees the result of every operation accepted before it. The
-sources of the old word are listed below, newest first. They are selected
-in ``a + 2`` and loaded into the old-word register at the end of that cycle.
-
-=======================  ===================================================
-Source                   Holds
-=======================  ===================================================
-ALU result               result of the operation accepted at ``a - 1``
-write-back register      result of the operation accepted at ``a - 2``
-written-word register    word written into the RAM at the previous edge
-RAM read                 word of the row before any operation in flight
-=======================  ===================================================
-
-A source counts only if it holds the same row and its operation was not
-killed. An operation whose requester enters reset in its execute cycle
-writes nothing and is never forwarded, so the older sources take over.
-
-Back-to-back operations on one word form a one-cycle loop from the
-old-word register through the ALU and a single two-way select back into
-that register. The select is the forward decision of ``a + 2``, a row match
-registered in ``a + 1`` and the kill of that cycle, so it settles early.
-The old-word register loads in every cycle, so no enable select joins the
-loop. The decode in ``a + 1`` gives each 32-bit half a one-hot pick of its
-result, with the old value for a half that the operation does not write,
-so the ALU ends in one AND-OR level. The min and max order and the CAS
-match are formed per half, and each steers only its own half. The adder is
-a Kogge-Stone network and the compares reduce each half as a tree, since
-synthesis maps the plain operators in this loop to ripple chains. The old
-value returned is aligned from the old-word register.
+The execute stage and the forwarding select form a one-cycle loop, because
+same-word operations issue back to back. The adder in it is a Kogge-Stone
+network and the min and max compares reduce each 32-bit half as a tree,
+since synthesis maps the plain operators in this loop to ripple chains.
 
 3.3 sau_lock_bank
 -----------------

@@ -15,6 +15,8 @@ module sau_atomic_alu
   localparam int unsigned HalfW        = DataW / 2;
   localparam int unsigned PrefixLevels = $clog2(DataW);
 
+  logic             write_low;
+  logic             write_high;
   logic [DataW-1:0] generate_bits      [PrefixLevels+1];
   logic [DataW-1:0] propagate_bits     [PrefixLevels+1];
   logic [DataW-1:0] sum;
@@ -23,21 +25,12 @@ module sau_atomic_alu
   logic             less_low;
   logic             less_high;
   logic             equal_high;
-  logic             less_whole;
-  logic             old_less_low;
-  logic             old_less_high;
-  logic             cas_equal_low;
-  logic             cas_equal_high;
-  logic             cas_hit_low;
-  logic             cas_hit_high;
-  logic             take_operand_low;
-  logic             take_operand_high;
-  logic             take_old_low;
-  logic             take_old_high;
-  logic             unused_upper;
+  logic             old_less;
+  logic             cas_hit;
+  logic [DataW-1:0] value;
 
-  // The half picks already hold the half of a 32-bit operation
-  assign unused_upper = ctrl_i.upper;
+  assign write_low  = ctrl_i.size64 || !ctrl_i.upper;
+  assign write_high = ctrl_i.size64 || ctrl_i.upper;
 
   // ==========================================================================
   // Parallel-prefix adder
@@ -46,7 +39,7 @@ module sau_atomic_alu
   // 64-bit add to a ripple chain, and in the memory lane the loop from the
   // old word back into the old word has a single cycle. A 32-bit operation
   // needs no cut between the halves: the upper one adds zero below, and the
-  // keep pick drops the upper half of the lower one.
+  // merge drops the upper half of the lower one.
   always_comb begin
     generate_bits[0]  = old_i & operand_i;
     propagate_bits[0] = old_i ^ operand_i;
@@ -108,47 +101,40 @@ module sau_atomic_alu
     end
   end
 
-  // Each half takes the order of its own width, so the late order drives
-  // one half only.
-  assign less_whole    = less_high || (equal_high && less_low_unsigned);
-  assign old_less_low  = ctrl_i.size64 ? less_whole : less_low;
-  assign old_less_high = ctrl_i.size64 ? less_whole : less_high;
+  always_comb begin
+    if (ctrl_i.size64) begin
+      old_less = less_high || (equal_high && less_low_unsigned);
+    end else if (ctrl_i.upper) begin
+      old_less = less_high;
+    end else begin
+      old_less = less_low;
+    end
+  end
 
-  // CAS match, split per half in the same way
-  assign cas_equal_low  = old_i[HalfW-1:0] == compare_i[HalfW-1:0];
-  assign cas_equal_high = old_i[DataW-1:HalfW] == compare_i[DataW-1:HalfW];
-  assign cas_hit_low    = cas_equal_low && (cas_equal_high || !ctrl_i.size64);
-  assign cas_hit_high   = cas_equal_high && (cas_equal_low || !ctrl_i.size64);
+  // CAS match over the written halves
+  assign cas_hit = (!write_low || (old_i[HalfW-1:0] == compare_i[HalfW-1:0])) &&
+                   (!write_high || (old_i[DataW-1:HalfW] == compare_i[DataW-1:HalfW]));
 
   // ==========================================================================
   // Result word
   // ==========================================================================
-  // Operand or old value, by the late compares
-  assign take_operand_low = ctrl_i.low.swap || (ctrl_i.low.cas && cas_hit_low) ||
-                            (ctrl_i.low.min && !old_less_low) || (ctrl_i.low.max && old_less_low);
-  assign take_old_low = ctrl_i.low.keep || (ctrl_i.low.cas && !cas_hit_low) ||
-                        (ctrl_i.low.min && old_less_low) || (ctrl_i.low.max && !old_less_low);
-  assign take_operand_high = ctrl_i.high.swap || (ctrl_i.high.cas && cas_hit_high) ||
-                             (ctrl_i.high.min && !old_less_high) ||
-                             (ctrl_i.high.max && old_less_high);
-  assign take_old_high = ctrl_i.high.keep || (ctrl_i.high.cas && !cas_hit_high) ||
-                         (ctrl_i.high.min && old_less_high) || (ctrl_i.high.max && !old_less_high);
+  // Function select
+  always_comb begin
+    case (ctrl_i.fn)
+      ALU_ADD:  value = sum;
+      ALU_AND:  value = old_i & operand_i;
+      ALU_OR:   value = old_i | operand_i;
+      ALU_XOR:  value = old_i ^ operand_i;
+      ALU_SWAP: value = operand_i;
+      ALU_CAS:  value = cas_hit ? operand_i : old_i;
+      ALU_MIN:  value = old_less ? old_i : operand_i;
+      ALU_MAX:  value = old_less ? operand_i : old_i;
+      default:  value = old_i;
+    endcase
+  end
 
-  // Half pick
-  // One AND-OR level under one-hot picks
-  assign word_o[HalfW-1:0] =
-      ({HalfW{take_operand_low}} & operand_i[HalfW-1:0]) |
-      ({HalfW{take_old_low}} & old_i[HalfW-1:0]) |
-      ({HalfW{ctrl_i.low.add}} & sum[HalfW-1:0]) |
-      ({HalfW{ctrl_i.low.bit_and}} & (old_i[HalfW-1:0] & operand_i[HalfW-1:0])) |
-      ({HalfW{ctrl_i.low.bit_or}} & (old_i[HalfW-1:0] | operand_i[HalfW-1:0])) |
-      ({HalfW{ctrl_i.low.bit_xor}} & (old_i[HalfW-1:0] ^ operand_i[HalfW-1:0]));
-  assign word_o[DataW-1:HalfW] =
-      ({HalfW{take_operand_high}} & operand_i[DataW-1:HalfW]) |
-      ({HalfW{take_old_high}} & old_i[DataW-1:HalfW]) |
-      ({HalfW{ctrl_i.high.add}} & sum[DataW-1:HalfW]) |
-      ({HalfW{ctrl_i.high.bit_and}} & (old_i[DataW-1:HalfW] & operand_i[DataW-1:HalfW])) |
-      ({HalfW{ctrl_i.high.bit_or}} & (old_i[DataW-1:HalfW] | operand_i[DataW-1:HalfW])) |
-      ({HalfW{ctrl_i.high.bit_xor}} & (old_i[DataW-1:HalfW] ^ operand_i[DataW-1:HalfW]));
+  // Half merge
+  assign word_o[HalfW-1:0]     = write_low ? value[HalfW-1:0] : old_i[HalfW-1:0];
+  assign word_o[DataW-1:HalfW] = write_high ? value[DataW-1:HalfW] : old_i[DataW-1:HalfW];
 
 endmodule

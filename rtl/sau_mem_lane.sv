@@ -68,11 +68,9 @@ module sau_mem_lane
   logic          [   DataW-1:0] s3_operand_q;
   logic          [   DataW-1:0] s3_compare_q;
   logic          [   DataW-1:0] s3_old_q;
-  logic                         s3_forward_q;
 
   // Write-back register, holding the word executed in the previous cycle,
-  // which is written into the RAM in this cycle and forwarded to the next
-  // operation
+  // which is written into the RAM in this cycle
   logic                         wb_valid_q;
   logic          [RowAddrW-1:0] wb_row_q;
   logic          [   DataW-1:0] wb_word_q;
@@ -189,22 +187,23 @@ module sau_mem_lane
   // ==========================================================================
   // Stage 2 (a+2): operand select
   // ==========================================================================
+  logic             sel_exec;
   logic             sel_wb;
   logic             sel_written;
   logic             sel_ram;
-  logic             forward_exec;
   logic [DataW-1:0] s2_old;
-
-  assign sel_wb      = s2_match_wb_q;
-  assign sel_written = s2_match_written_q && !s2_match_wb_q;
-  assign sel_ram     = !s2_match_wb_q && !s2_match_written_q;
 
   // An operation killed in its execute cycle writes nothing, so it is never
   // forwarded and the older sources take over.
-  assign forward_exec = s2_match_exec_q && s3_live;
+  assign sel_exec    = s2_match_exec_q && s3_live;
+  assign sel_wb      = s2_match_wb_q && !sel_exec;
+  assign sel_written = s2_match_written_q && !sel_exec && !s2_match_wb_q;
+  assign sel_ram     = !sel_exec && !s2_match_wb_q && !s2_match_written_q;
 
   always_comb begin
-    if (sel_wb) begin
+    if (sel_exec) begin
+      s2_old = new_word;
+    end else if (sel_wb) begin
       s2_old = wb_word_q;
     end else if (sel_written) begin
       s2_old = written_word_q;
@@ -228,17 +227,8 @@ module sau_mem_lane
       s3_ctrl_q    <= s2_ctrl_q;
       s3_operand_q <= s2_operand_q;
       s3_compare_q <= s2_compare_q;
-      s3_forward_q <= forward_exec;
+      s3_old_q     <= s2_old;
     end
-  end
-
-  // Old word
-  // Loaded in every cycle, so the ALU result passes a single 2:1 select on
-  // its way back and no enable select. The forward decision settles early in
-  // the cycle, and a stage 3 select would instead hang the whole word on one
-  // flag register. The word is unused in a cycle after stage 2 was empty.
-  always_ff @(posedge clk_i) begin
-    s3_old_q <= forward_exec ? new_word : s2_old;
   end
 
   // ==========================================================================
@@ -260,11 +250,8 @@ module sau_mem_lane
     end
   end
 
-  // Loaded on the registered valid rather than on the kill of this cycle, so
-  // the enable is early. A killed word is never written or forwarded, since
-  // every use is qualified by the kill.
   always_ff @(posedge clk_i) begin
-    if (s3_valid_q) begin
+    if (s3_live) begin
       wb_row_q  <= s3_row_q;
       wb_word_q <= new_word;
     end
@@ -292,8 +279,9 @@ module sau_mem_lane
 
   // Old value as returned
   // Aligned from s3_old_q, which already holds the old word, rather than
-  // kept in a register of its own. Valid drops in the cycle the requester
-  // enters reset, which is the same kill that suppresses the write.
+  // kept in a register of its own loaded off the forwarding mux. Only the
+  // stage 3 registers feed it. Valid drops in the cycle the requester enters
+  // reset, which is the same kill that suppresses the write.
   always_comb begin
     if (s3_ctrl_q.size64) begin
       res_data = s3_old_q;
@@ -352,24 +340,13 @@ module sau_mem_lane
   // Forwarding
   a_select_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q |-> $onehot({sel_wb, sel_written, sel_ram}))
+    s2_valid_q |-> $onehot({sel_exec, sel_wb, sel_written, sel_ram}))
   else $error("operand selects not one-hot");
 
-  a_forward_exec_row :
+  a_select_exec_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && forward_exec |-> (s3_row_q == s2_row_q))
+    s2_valid_q && sel_exec |-> (s3_row_q == s2_row_q))
   else $error("execute forward from another row");
-
-  a_forward_exec_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_live && s3_live && (s3_row_q == s2_row_q) |=> s3_forward_q)
-  else $error("word in execute not forwarded to the next operation on its row");
-
-  a_forward_exec_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_valid_q && s3_forward_q |-> wb_valid_q && (wb_row_q == s3_row_q) &&
-                                   (s3_old_q == wb_word_q))
-  else $error("execute forward does not hold the written-back word of the row");
 
   a_select_wb_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -382,11 +359,11 @@ module sau_mem_lane
   else $error("written-word forward from another row or an empty register");
 
   // The RAM returns the old word when a row is read and written on one edge.
-  // Its data must never be used while a newer word of the row is in flight,
-  // apart from the word in execute, which stage 3 forwards.
+  // Its data must never be used while a newer word of the row is in flight.
   a_ram_not_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && sel_ram |-> !(wb_valid_q && (wb_row_q == s2_row_q)) &&
+    s2_valid_q && sel_ram |-> !(s3_live && (s3_row_q == s2_row_q)) &&
+                              !(wb_valid_q && (wb_row_q == s2_row_q)) &&
                               !(written_valid_q && (written_row_q == s2_row_q)))
   else $error("stale RAM word selected for row %0d", s2_row_q);
 

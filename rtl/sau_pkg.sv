@@ -174,80 +174,40 @@ package sau_pkg;
     ALU_MAX
   } sau_alu_fn_e;
 
-  // Result of one half, one-hot
   typedef struct packed {
-    logic keep;
-    logic add;
-    logic bit_and;
-    logic bit_or;
-    logic bit_xor;
-    logic swap;
-    logic cas;
-    logic min;
-    logic max;
-  } sau_alu_pick_t;
-
-  typedef struct packed {
-    logic          is_signed;
-    logic          size64;
-    logic          upper;
-    sau_alu_pick_t low;
-    sau_alu_pick_t high;
+    sau_alu_fn_e fn;
+    logic        is_signed;
+    logic        size64;
+    logic        upper;
   } sau_alu_ctrl_t;
 
   // Control from an opcode
-  // Values outside 5'h00 to 5'h09 give an add. No decoder issues them. The
-  // control is decoded into one-hot picks per half ahead of the execute
-  // stage, so the ALU ends in one AND-OR level. A half that the operation
-  // does not write keeps its old value.
+  // Values outside 5'h00 to 5'h09 give an add. No decoder issues them.
   function automatic sau_alu_ctrl_t sau_alu_ctrl(logic [4:0] op, logic size64, logic upper);
     sau_alu_ctrl_t ctrl;
-    sau_alu_fn_e   fn;
-    sau_alu_pick_t pick;
-    sau_alu_pick_t keep;
-    logic          write_low;
-    logic          write_high;
 
     ctrl.is_signed = 1'b0;
     ctrl.size64    = size64;
     ctrl.upper     = upper;
     case (op)
-      OP_FETCH_ADD: fn = ALU_ADD;
-      OP_FETCH_AND: fn = ALU_AND;
-      OP_FETCH_OR:  fn = ALU_OR;
-      OP_FETCH_XOR: fn = ALU_XOR;
-      OP_SWAP:      fn = ALU_SWAP;
-      OP_CAS:       fn = ALU_CAS;
+      OP_FETCH_ADD: ctrl.fn = ALU_ADD;
+      OP_FETCH_AND: ctrl.fn = ALU_AND;
+      OP_FETCH_OR:  ctrl.fn = ALU_OR;
+      OP_FETCH_XOR: ctrl.fn = ALU_XOR;
+      OP_SWAP:      ctrl.fn = ALU_SWAP;
+      OP_CAS:       ctrl.fn = ALU_CAS;
       OP_SMIN: begin
-        fn             = ALU_MIN;
+        ctrl.fn        = ALU_MIN;
         ctrl.is_signed = 1'b1;
       end
       OP_SMAX: begin
-        fn             = ALU_MAX;
+        ctrl.fn        = ALU_MAX;
         ctrl.is_signed = 1'b1;
       end
-      OP_UMIN:      fn = ALU_MIN;
-      OP_UMAX:      fn = ALU_MAX;
-      default:      fn = ALU_ADD;
+      OP_UMIN:      ctrl.fn = ALU_MIN;
+      OP_UMAX:      ctrl.fn = ALU_MAX;
+      default:      ctrl.fn = ALU_ADD;
     endcase
-
-    pick         = '0;
-    pick.add     = (fn == ALU_ADD);
-    pick.bit_and = (fn == ALU_AND);
-    pick.bit_or  = (fn == ALU_OR);
-    pick.bit_xor = (fn == ALU_XOR);
-    pick.swap    = (fn == ALU_SWAP);
-    pick.cas     = (fn == ALU_CAS);
-    pick.min     = (fn == ALU_MIN);
-    pick.max     = (fn == ALU_MAX);
-
-    keep      = '0;
-    keep.keep = 1'b1;
-
-    write_low  = size64 || !upper;
-    write_high = size64 || upper;
-    ctrl.low   = write_low ? pick : keep;
-    ctrl.high  = write_high ? pick : keep;
     return ctrl;
   endfunction
 

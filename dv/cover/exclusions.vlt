@@ -25,6 +25,10 @@ coverage_off -file "*rtl/sau_ingress.sv" -lines 58-61
 // The event kind is three bits wide and kinds 6 and 7 are never produced.
 coverage_off -file "*rtl/sau_lock_bank.sv" -lines 344-345
 
+// Unused ALU function
+// The eight functions fill the three-bit field, so the default is unreachable.
+coverage_off -file "*rtl/sau_atomic_alu.sv" -lines 132
+
 // Class slot check in the register decode
 // With four classes every two-bit slot is in range.
 coverage_off -file "*rtl/sau_regs.sv" -lines 151
