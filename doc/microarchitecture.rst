@@ -292,9 +292,10 @@ decoded in the setup phase and the register read in the access phase.
 ``sau_fairness`` takes ``stamp``, the waiter table, the lock tables of all
 banks in lock order and the class map and limits from ``sau_regs``. Each
 wait entry counts its own length and is compared in cycle ``c − 1`` against
-the limits and registered. For holds, four registers hold ``stamp − limit``
-per class for cycle ``c``, formed in ``c − 1``, and each lock compares its
-hold start against the bound of its class in ``c``. The hold bounds and the
+the limits and registered. For holds, ``stamp − limit`` is formed per class
+in ``c − 1``, and each lock registers the bound of its class under the map
+of ``c − 1``, so that in ``c`` it compares its hold start against a register
+of its own, with no class select and no signal shared by all locks. The hold bounds and the
 per-lock compare are each split into two 16-bit halves that work side by
 side. The result is qualified with the entry still being WAITING or HELD
 and not yet flagged, which sets ``starve_o`` for ``c + 1`` and captures the

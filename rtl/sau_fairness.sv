@@ -269,22 +269,33 @@ module sau_fairness
   // ==========================================================================
   // Hold bounds
   // ==========================================================================
-  // Each class keeps stamp - limit of the cycle before the flag cycle. A hold
+  // Each class forms stamp - limit of the cycle before the flag cycle. A hold
   // has passed its limit once its start lies at or before that bound. The
-  // borrow tells that the bound lies before the last wrap of the stamp.
-  stamp_t [NumClasses-1:0] hold_bound_q;
-  logic   [NumClasses-1:0] hold_bound_wrap_q;
+  // borrow tells that the bound lies before the last wrap of the stamp. Every
+  // lock registers the bound of its class under the map of that cycle, so
+  // the wide spread of the class bounds to all locks stays off the compare.
+  stamp_t [NumClasses-1:0] hold_bound;
+  logic   [NumClasses-1:0] hold_bound_wrap;
+  stamp_t [  NumLocks-1:0] lock_bound_q;
+  logic   [  NumLocks-1:0] lock_bound_wrap_q;
   logic                    stamp_zero;
 
   assign stamp_zero = stamp_i == '0;
 
+  always_comb begin
+    for (int unsigned k = 0; k < NumClasses; k++) begin
+      {hold_bound_wrap[k], hold_bound[k]} = split_subtract(stamp_i, hold_limit_i[k]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_bound_q      <= '0;
-      hold_bound_wrap_q <= '0;
+      lock_bound_q      <= '0;
+      lock_bound_wrap_q <= '0;
     end else begin
-      for (int unsigned k = 0; k < NumClasses; k++) begin
-        {hold_bound_wrap_q[k], hold_bound_q[k]} <= split_subtract(stamp_i, hold_limit_i[k]);
+      for (int unsigned l = 0; l < NumLocks; l++) begin
+        lock_bound_q[l]      <= hold_bound[class_map_i[l]];
+        lock_bound_wrap_q[l] <= hold_bound_wrap[class_map_i[l]];
       end
     end
   end
@@ -304,8 +315,8 @@ module sau_fairness
     logic   reached;
 
     assign held[l]    = lock_table_i[l].state == LOCK_HELD;
-    assign bound      = hold_bound_q[class_map_q[l]];
-    assign bound_wrap = hold_bound_wrap_q[class_map_q[l]];
+    assign bound      = lock_bound_q[l];
+    assign bound_wrap = lock_bound_wrap_q[l];
 
     // The start and the bound compare directly when both or neither lie
     // before a wrap. Otherwise only a start before the wrap has passed.
