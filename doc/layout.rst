@@ -21,8 +21,8 @@ not laid out at the fabric size. Its units are those of the cluster build at
 32 virtual ports instead of 20 requesters, with shallower port queues. The
 paths between the interface and the core are timed in the layout only
 against the port budgets of section 2, and whole, before layout, by
-``make synth``, which gives the fabric build a worst slack of −19.8 ps
-before repair, at endpoints of the core (section 7).
+``make synth``, which gives the fabric build a worst slack of +14.5 ps
+before repair, in the core's memory lanes (section 7).
 
 The job dispatcher is laid out whole, at full size. So is the shared L2
 (``L2FullCfg``), with 28 macros: per bank one ``fakeram7_64x256`` tag
@@ -34,8 +34,8 @@ The laid-out tops and their make targets are listed below.
 ================  ==================  ===========  ======  ================
 Target            Top                 Size         Macros  Cells (synthesis)
 ================  ==================  ===========  ======  ================
-``pnr``           sau_cluster_layout  layout size  2       35,003
-``pnr-full``      sau_cluster         full         32      531,057
+``pnr``           sau_cluster_layout  layout size  2       35,353
+``pnr-full``      sau_cluster         full         32      528,571
 ``pnr-fabric``    sau_fabric_if       full         none    308,878
 ``pnr-dispatch``  sau_dispatch        full         none    166,327
 ``pnr-l2``        sau_l2              full         28      585,885
@@ -108,15 +108,16 @@ synthesis).
 ================  =========  ========  ===============================  ===============
 Target            Early, BC  Late, WC  Source                           Tree built
 ================  =========  ========  ===============================  ===============
-``pnr``           105 ps     203 ps    first ``make pnr`` of section 5  102 ps, 200 ps
-``pnr-full``      256 ps     455 ps    first ``make pnr-full``          245 ps, 449 ps
+``pnr``           105 ps     203 ps    first ``make pnr`` of section 5  105 ps, 202 ps
+``pnr-full``      256 ps     455 ps    first ``make pnr-full``          274 ps, 475 ps
 ``pnr-dispatch``  172 ps     326 ps    first ``make pnr-dispatch``      171 ps, 328 ps
 ``pnr-l2``        245 ps     449 ps    estimate, the full-size cluster  not built
 ================  =========  ========  ===============================  ===============
 
 The routed tree can reach the registers sooner than the tree after clock
-tree synthesis. At the layout size the routed tree at BC reaches the first
-register after 95.2 ps, against the early latency of 105 ps (section 7).
+tree synthesis. In an earlier layout at the layout size the routed tree at
+BC reached the first register after 95.2 ps, against the early latency of
+105 ps (section 7).
 
 The requester resets (``req_rst_ni``) are sampled as data and are timed as
 data inputs. The block reset (``rst_ni``) is asserted asynchronously. Its
@@ -243,64 +244,58 @@ hold buffers that repair inserted and the insertion delays beside them.
 5.1 Full size
 -------------
 
-The figures below were measured by ``make pnr-full`` on the current RTL in
-two runs. Each run synthesizes the full cluster build, lays it out and
-checks the routed netlist for equivalence with the RTL. The first run took
-the insertion delays of the earlier layout (289 ps and 537 ps) with the
-settings of section 3 but repair at global route. The second took the
-insertion delays of section 2, read from the first run's tree, and skipped
-the repair at global route, as section 3 now gives.
+The figures below were measured by ``make pnr-full`` on the current RTL with
+the constraints of section 2 and the settings of section 3. The run
+synthesizes the full cluster build, lays it out and checks the routed
+netlist for equivalence with the RTL.
 
-======================================  ============  ============  ============
-Figure                                  Target        First run     Second run
-======================================  ============  ============  ============
-Cells, synthesized netlist              none given    531,057       531,057
-Cells placed, fill and taps excluded    none given    724,108       711,924
-Register-file macros                    32            32            32
-Cell area, macros included              none given    102,775 µm²   101,077 µm²
-Signal nets routed                      all           738,149       725,999
-Router DRC violations                   0             0             0
-Max slew violations                     0             0             1
-Max capacitance, fanout violations      0, 0          0, 0          0, 0
-Hold buffers                            none given    112,146       100,770
-Clock insertion, WC                     none given    418–455 ps    409–449 ps
-Clock insertion, BC                     none given    257–290 ps    245–284 ps
-Worst setup slack, WC                   0 ps or more  +102.3 ps     +157.2 ps
-Worst setup slack, BC                   0 ps or more  +359.1 ps     +422.5 ps
-Setup TNS, WC and BC                    0 ps          0 ps          0 ps
-Worst hold slack, WC                    0 ps or more  +108.0 ps     +61.0 ps
-Worst hold slack, BC                    0 ps or more  −28.3 ps      +8.0 ps
-Hold TNS, BC                            0 ps          −139.9 ps     0 ps
-Inputs' hold, WC and BC                 0 ps or more  +109.9 ps,    +61.0 ps,
-                                                      +145.9 ps     +166.4 ps
-Outputs' hold, WC and BC                0 ps or more  +268.5 ps,    +271.7 ps,
-                                                      −28.3 ps      +8.0 ps
-``rst_ni`` recovery, WC and BC          0 ps or more  +363.6 ps,    +499.9 ps,
-                                                      +718.4 ps     +780.6 ps
-``rst_ni`` removal, WC and BC           0 ps or more  +337.2 ps,    +287.0 ps,
-                                                      +334.3 ps     +296.1 ps
-Layout wall time                        within 1 h    15 min 9 s    7 min 54 s
-Layout peak memory                      under 23 GiB  8.6 GiB       8.5 GiB
-Routed netlist against the RTL          equivalent    equivalent    equivalent
-======================================  ============  ============  ============
+======================================  ============  ==============
+Figure                                  Target        Measured
+======================================  ============  ==============
+Cells, synthesized netlist              none given    528,571
+Cells placed, fill and taps excluded    none given    708,479
+Register-file macros                    32            32
+Cell area, macros included              none given    103,428 µm²
+Signal nets routed                      all           722,508
+Router DRC violations                   0             0
+Max slew violations                     0             12
+Max capacitance, fanout violations      0, 0          0, 0
+Hold buffers                            none given    93,303
+Clock insertion, WC                     none given    438–475 ps
+Clock insertion, BC                     none given    274–307 ps
+Worst setup slack, WC                   0 ps or more  +48.8 ps
+Worst setup slack, BC                   0 ps or more  +414.1 ps
+Setup TNS, WC and BC                    0 ps          0 ps
+Worst hold slack, WC                    0 ps or more  +57.9 ps
+Worst hold slack, BC                    0 ps or more  +12.6 ps
+Inputs' hold, WC and BC                 0 ps or more  +57.9 ps,
+                                                      +152.7 ps
+Outputs' hold, WC and BC                0 ps or more  +257.3 ps,
+                                                      +12.6 ps
+``rst_ni`` recovery, WC and BC          0 ps or more  +611.5 ps,
+                                                      +881.8 ps
+``rst_ni`` removal, WC and BC           0 ps or more  +140.5 ps,
+                                                      +204.5 ps
+Layout wall time                        within 1 h    9 min 0 s
+Layout peak memory                      under 23 GiB  8.7 GiB
+Routed netlist against the RTL          equivalent    equivalent
+======================================  ============  ==============
 
-The flow ran on 4 threads of 8 cores shared with other layout runs. The
-reset reaches 26,644 endpoints. The equivalence checks took 5 min 29 s and
-2 min 54 s, each with a peak of 7.5 GiB.
+The flow ran on 6 threads of 8 cores, shared for its first minutes with two
+synthesis runs. The reset reaches 35,736 endpoints. The equivalence check
+took 2 min 39 s with a peak of 9.4 GiB.
 
-In the first run hold at BC failed at 16 outputs: 14 bits of ``prdata_o``,
-``rsp_valid_o[7]`` and ``req_ready_o[10]``, which are also the outputs with
-the least setup slack at WC. The global route's estimate of the clock tree
-at BC is 50 ps to 75 ps later than that of the routed layout, so the repair
-at global route saw these outputs fail setup, took out and upsized their
-hold buffers, and found hold met. The second run skips that repair. Hold is
-then met at both corners and setup at WC gains 55 ps, but one hold buffer
-(a ``BUFx2`` driving ``wdata_in[42]`` of the four macros of one column,
-42 fF over about 100 um) reaches 329.4 ps against the slew limit of 320 ps,
-because no later repair resizes it. The 60 ps margin holds for every
-endpoint, which is why both runs insert about 100,000 hold buffers. The
-outputs' hold at BC is captured at the WC insertion (section 2), 170 ps
-to 210 ps after the tree at BC reaches the launching registers, so every
+Twelve pins exceed the slew limit of 320 ps, by up to 12.3 ps (332.3 ps):
+eight are outputs of hold buffers, the worst four among them, and four are
+inputs of other cells. The repair at global route is skipped (section 3),
+and no later repair resizes the hold buffers. With that repair, an earlier run failed hold at BC at 16
+outputs (−28.3 ps): the global route's estimate of the clock tree at BC is
+50 ps to 75 ps later than that of the routed layout, so the repair saw the
+outputs with the least setup slack fail setup, took out and upsized their
+hold buffers, and found hold met. The 60 ps margin holds for every
+endpoint, which is why the run inserts some 93,000 hold buffers. The
+outputs' hold at BC is captured at the WC insertion (section 2), 170 ps to
+210 ps after the tree at BC reaches the launching registers, so every
 output needs hold buffers.
 
 5.2 Fabric interface
@@ -355,33 +350,33 @@ block out and checks the routed netlist for equivalence with the RTL.
 ======================================  ==============  ==============
 Figure                                  Target          Measured
 ======================================  ==============  ==============
-Cells, synthesized netlist              none given      35,003
-Cells placed, fill and taps excluded    none given      38,144
+Cells, synthesized netlist              none given      35,353
+Cells placed, fill and taps excluded    none given      38,509
 Register-file macros                    2               2
-Cell area, macros included              none given      6,052 µm²
-Signal nets routed                      all             39,090 of 39,090
+Cell area, macros included              none given      6,150 µm²
+Signal nets routed                      all             39,443 of 39,443
 Router DRC violations                   0               0
 Max slew, capacitance, fanout           0, 0, 0         0, 0, 0
-Hold buffers                            none given      421
-Clock insertion, WC                     none given      181 ps to 200 ps
-Clock insertion, BC                     none given      102 ps to 116 ps
-Worst setup slack, WC                   0 ps or more    +314.4 ps
-Worst setup slack, BC                   0 ps or more    +563.7 ps
+Hold buffers                            none given      585
+Clock insertion, WC                     none given      180 ps to 202 ps
+Clock insertion, BC                     none given      105 ps to 121 ps
+Worst setup slack, WC                   0 ps or more    +289.9 ps
+Worst setup slack, BC                   0 ps or more    +556.0 ps
 Setup TNS, WC and BC                    0 ps            0 ps
-Worst hold slack, WC                    0 ps or more    +64.5 ps
-Worst hold slack, BC                    0 ps or more    +18.7 ps
-Inputs' hold, WC and BC                 0 ps or more    +64.5 ps, +122.4 ps
-Outputs' hold, WC and BC                0 ps or more    +198.6 ps, +63.4 ps
-``rst_ni`` recovery, WC and BC          0 ps or more    +744.8 ps, +1,067.1 ps
-``rst_ni`` removal, WC and BC           0 ps or more    +137.3 ps, +159.2 ps
+Worst hold slack, WC                    0 ps or more    +59.0 ps
+Worst hold slack, BC                    0 ps or more    +18.1 ps
+Inputs' hold, WC and BC                 0 ps or more    +59.0 ps, +116.2 ps
+Outputs' hold, WC and BC                0 ps or more    +197.8 ps, +64.1 ps
+``rst_ni`` recovery, WC and BC          0 ps or more    +877.2 ps, +1,131.7 ps
+``rst_ni`` removal, WC and BC           0 ps or more    +130.3 ps, +154.9 ps
 Routed netlist against the RTL          equivalent      equivalent
 Control outputs after reset from X      known           known
 Cluster test ``smoke_atomic``, netlist  pass            pass
 ======================================  ==============  ==============
 
-On 8 shared cores with 2 threads the run took 2 min 44 s: 6 s of
-synthesis, 1 s of gate-level runs, 1 min 20 s of layout with a peak of
-751 MiB, and 1 min 16 s of equivalence. The insertion delays of the
+On 8 cores with 3 threads, shared with two synthesis runs, the run took
+1 min 30 s: 10 s of synthesis, 1 s of gate-level runs, 1 min 12 s of
+layout with a peak of 744 MiB, and 8 s of equivalence. The insertion delays of the
 constraints were read from a first run under those of the earlier layout
 (123 ps and 246 ps), which had also met every target, with 245 hold
 buffers.
@@ -497,21 +492,11 @@ runs of section 5 or of ``make synth``, with its best figure and its reason.
 =========================  ==================  ===============================
 Miss                       Best figure         Reason
 =========================  ==================  ===============================
-Full size, slew            1 pin at 329.4 ps   a hold buffer on a macro write
-                           of 320 ps, every    data net is left unsized once
-                           other target met    the repair at global route is
-                                               skipped; with that repair,
-                                               hold at BC failed at 16
-                                               outputs (−28.3 ps)
-Fabric build, synthesis    −19.8 ps before     synthesis spends on area the
-                           repair (TNS         slack that its layout estimate
-                           −1,074.3 ps), in    calls spare, and the core's
-                           the core's memory   paths, whose RTL is that of
-                           lanes, drain and    the cluster build, were not
-                           lock banks          changed; the fabric
-                                               interface's endpoints behind
-                                               ``fab_req_i`` are not among
-                                               the 5,000 worst
+Full size, slew            12 pins, up to      hold buffers are left unsized
+                           332.3 ps of         once the repair at global
+                           320 ps, every       route is skipped; with that
+                           other target met    repair, hold at BC failed at
+                                               16 outputs (−28.3 ps)
 Fabric interface, layout   1 h 10 min 29 s     the 8 cores were shared with a
 wall time                                      CI run and, for the first
                                                20 minutes, with a second
@@ -519,12 +504,22 @@ wall time                                      CI run and, for the first
                                                repeated alone
 =========================  ==================  ===============================
 
+``make synth`` meets the clock in both builds, but its least margin, that of
+the memory lanes' forwarding loop (+14.5 ps in the fabric build, +99.1 ps in
+the cluster build), moves with every change of the text elsewhere in the
+build: it lay between −114.2 ps and +127.4 ps over the builds that led to
+the current sources. The loop keeps one cycle by the interface
+specification, section 6, and synthesis builds it just fast enough by its
+own layout estimate, which times its chains of complex cells some 6 %
+earlier than the netlist's timing does.
+
 The tops other than the fabric interface take their latencies from the tree
 after clock tree synthesis of an earlier run, and the routed tree can reach
-the registers sooner. Timed from its own routed tree by the sign-off script,
-the layout of ``make pnr`` gives the inputs' hold at BC as +112.6 ps, where
-its report gives +122.4 ps under the early latency of 105 ps. The other tops
-were not timed this way.
+the registers sooner. An earlier layout of ``make pnr`` under the same
+constraints reached its first register at BC after 95.2 ps, against the
+early latency of 105 ps; timed from its own routed tree by the sign-off
+script, its inputs' hold at BC was +112.6 ps, where its report gave
++122.4 ps. The current layouts were not timed this way.
 
 The fabric build's core is not laid out at the fabric size (section 1), and
 the full-size cluster, the fabric interface and the L2 get no gate-level

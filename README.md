@@ -97,26 +97,26 @@ each step are listed in tools/README.rst.
 | Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, the shared L2, and the unit testbenches (the L2 bank's and the RAM wrappers' among them) | 90 % | 99.8 % (4,255 of 4,262) | `make coverage` |
 | Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,892 of 1,897) | `make coverage` |
 | Functional cover points of the test plan, all three blocks | all hit or excluded with a reason | 495 of 495 bins hit, 2 excluded | `make coverage` |
-| Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +120.3 ps (+20.3 ps against the period less 100 ps of uncertainty; memory lanes +20.3 ps, drain +143.1 ps) | `make synth` |
-| Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +80.2 ps (−19.8 ps against the period less 100 ps, at endpoints of the core's memory lanes, drain and lock banks, none of the fabric interface among the 5,000 worst; known issues) | `make synth` |
-| Cells, full cluster build | none given | 538,625 (86,376 µm²) | `make synth` |
-| Cells, full fabric build | none given | 958,577 (143,780 µm²) | `make synth` |
-| Cells at the layout size | none given | 35,003, with 2 register-file macros | `make pnr` |
-| Signal nets routed, router DRC violations | all, none | 39,090 of 39,090, none | `make pnr` |
-| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +314.4 ps and +563.7 ps | `make pnr` |
-| Worst hold slack after routing, WC and BC | no negative slack | +64.5 ps and +18.7 ps, 421 hold buffers; inputs +64.5 ps and +122.4 ps, outputs +198.6 ps and +63.4 ps | `make pnr` |
-| Block reset recovery and removal at the layout size, WC and BC | no negative slack | recovery +744.8 ps and +1,067.1 ps, removal +137.3 ps and +159.2 ps | `make pnr` |
+| Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +199.1 ps (+99.1 ps against the period less 100 ps of uncertainty, in the memory lanes' forwarding loop; lock banks +128.5 ps, ingress +179.5 ps, every other unit +258.0 ps or more) | `make synth` |
+| Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +114.5 ps (+14.5 ps against the period less 100 ps, in the memory lanes' forwarding loop, whose margin moves from build to build (known issues); waiter +103.8 ps, lock banks +107.2 ps, fabric interface +149.0 ps, ingress +195.2 ps, every other unit +266.5 ps or more) | `make synth` |
+| Cells, full cluster build | none given | 540,070 (88,706 µm²) | `make synth` |
+| Cells, full fabric build | none given | 955,073 (145,314 µm²) | `make synth` |
+| Cells at the layout size | none given | 35,353, with 2 register-file macros | `make pnr` |
+| Signal nets routed, router DRC violations | all, none | 39,443 of 39,443, none | `make pnr` |
+| Worst setup slack after routing, WC and BC | no negative slack at 2.222 ns | +289.9 ps and +556.0 ps | `make pnr` |
+| Worst hold slack after routing, WC and BC | no negative slack | +59.0 ps and +18.1 ps, 585 hold buffers; inputs +59.0 ps and +116.2 ps, outputs +197.8 ps and +64.1 ps | `make pnr` |
+| Block reset recovery and removal at the layout size, WC and BC | no negative slack | recovery +877.2 ps and +1,131.7 ps, removal +130.3 ps and +154.9 ps | `make pnr` |
 | Max slew, capacitance and fanout violations at sign-off, layout size | none | 0, 0 and 0 | `make pnr` |
 | Routed netlist against the RTL | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins | `make pnr` |
 | Synthesized netlist from X after reset | every control output known | known; `smoke_atomic` passes on the netlist | `make pnr` |
-| Cells, full cluster build, laid out | none given | 531,057 synthesized, with 32 register-file macros; 711,924 placed with buffers (101,077 µm²) | `make pnr-full` |
-| Signal nets routed, router DRC violations, full size | all, none | 725,999 of 725,999, none | `make pnr-full` |
-| Worst setup slack after routing, full size, WC and BC | no negative slack at 2.222 ns | +157.2 ps and +422.5 ps | `make pnr-full` |
-| Worst hold slack after routing, full size, WC and BC | no negative slack | +61.0 ps and +8.0 ps, 100,770 hold buffers; inputs +61.0 ps and +166.4 ps, outputs +271.7 ps and +8.0 ps | `make pnr-full` |
-| Max slew, capacitance and fanout violations at sign-off, full size | none | 1, 0 and 0, one pin at 329.4 ps against the 320 ps limit (known issues) | `make pnr-full` |
-| Block reset recovery and removal, full size, WC and BC | no negative slack | recovery +499.9 ps and +780.6 ps, removal +287.0 ps and +296.1 ps | `make pnr-full` |
-| Routed netlist against the RTL, full size | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins, in 2 min 54 s and 7.5 GiB | `make pnr-full` |
-| Layout run time and peak memory, full size | within an hour and the machine's memory | 7 min 54 s and 8.5 GiB, 4 threads on shared cores | `make pnr-full` |
+| Cells, full cluster build, laid out | none given | 528,571 synthesized, with 32 register-file macros; 708,479 placed with buffers (103,428 µm²) | `make pnr-full` |
+| Signal nets routed, router DRC violations, full size | all, none | 722,508 of 722,508, none | `make pnr-full` |
+| Worst setup slack after routing, full size, WC and BC | no negative slack at 2.222 ns | +48.8 ps and +414.1 ps | `make pnr-full` |
+| Worst hold slack after routing, full size, WC and BC | no negative slack | +57.9 ps and +12.6 ps, 93,303 hold buffers; inputs +57.9 ps and +152.7 ps, outputs +257.3 ps and +12.6 ps | `make pnr-full` |
+| Max slew, capacitance and fanout violations at sign-off, full size | none | 12, 0 and 0, up to 332.3 ps against the 320 ps limit (known issues) | `make pnr-full` |
+| Block reset recovery and removal, full size, WC and BC | no negative slack | recovery +611.5 ps and +881.8 ps, removal +140.5 ps and +204.5 ps | `make pnr-full` |
+| Routed netlist against the RTL, full size | equivalent for every value of an unknown of the RTL | equivalent, macros compared at their pins, in 2 min 39 s and 9.4 GiB | `make pnr-full` |
+| Layout run time and peak memory, full size | within an hour and the machine's memory | 9 min 0 s and 8.7 GiB, 6 threads on shared cores | `make pnr-full` |
 | Fabric interface alone at full size, each corner's ports timed from its own routed tree | every net routed, no negative slack, equivalent to its RTL | 308,878 cells; 498,428 of 498,428 nets routed, no DRC violation, equivalent; setup +56.3 ps at WC and +645.8 ps at BC; hold +75.1 ps and +34.3 ps, inputs' hold +115.3 ps and +106.1 ps, outputs' hold +271.3 ps and +180.2 ps; `rst_ni` recovery +449.4 ps and +1,007.5 ps, removal +294.3 ps and +195.5 ps; 0 slew, capacitance and fanout violations | `make pnr-fabric` |
 | Signals from the other blocks: `drain_ack_i` reaches no output through logic, `time_o` comes from registers without an asynchronous clear | as section 2.1 of the specification states | both builds, every bit | `make crossings` |
 | CI run on 8 cores, all three blocks | about half an hour | 2,034 s (33.9 min) on a clean clone, every step passing: lint 105 s, elab 8 s, test 1,901 s, coverage 20 s, formal 440 s, mutants 2,028 s, in three chains at once, with no other work on the machine (known issues) | `bash .ci/run` |
@@ -128,10 +128,10 @@ budgets from a virtual copy of the clock that arrives with the clock tree's
 insertion delay, as the neighbours' registers see it, and synthesis counts
 them from the clock at the registers by its own estimate of the tree
 (doc/layout.rst, section 2). The cell count of `make synth` by
-unit in the cluster build: doorbells 150,895, fairness monitor 134,108,
-ingress 106,620, lock banks 59,939, memory lanes 28,252, drain 25,112,
-response 22,205, waiter 6,646, registers 3,689, time base 698, top-level
-glue 461. The fabric interface alone is 315,739 cells.
+unit in the cluster build: doorbells 150,925, fairness monitor 136,083,
+ingress 103,864, lock banks 61,203, memory lanes 27,793, drain 26,700,
+response 21,976, waiter 6,754, registers 3,680, time base 688, top-level
+glue 404. The fabric interface alone is 318,037 cells.
 
 ## Job dispatcher
 
@@ -313,13 +313,13 @@ response, every L1 read hit and the memory port in every run.
 | Coverage of the L2 misses the returns of the data path's response-kind function and two branches that only one set per bank can take | Verilator counts no point on those returns, and the full configuration has 64 sets per bank; the bank testbench reaches the formal size |
 | The elaboration check prints one warning, on the line of the L2 ingress where a port's reset epoch advances, because an unknown port reset input could reach it | it is a warning and the check passes; the epoch register has a reset, and the port resets are inputs that must be known at every clock edge |
 | Every dispatcher proof takes one launch unit with its queue at the formal size (4 jobs, 2 sources), with the ingress, response unit, monitor and registers replaced by free inputs, and checks accelerator 0 of it | the whole top was not taken into a proof; the properties run as concurrent SVA in every top-level test at full size |
-| The full-size cluster layout misses one figure in each of its two runs: with the repair at global route, hold at BC fails by 28.3 ps at 16 outputs (112,146 hold buffers); without it, hold is met at both corners but one hold buffer on a macro write data net reaches 329.4 ps against the 320 ps slew limit (100,770 hold buffers) | an output's hold at BC is captured at the WC insertion, 170 ps to 210 ps after the BC tree reaches the launching registers, so every output needs hold buffers, and the 60 ps margin that covers them holds for every endpoint; the global route's estimate of the BC tree is 50 ps to 75 ps late, which made the repair at global route trade output hold for setup. The settings keep the second run's (doc/layout.rst, section 5.1) |
+| The full-size cluster layout misses the slew limit at 12 pins, by up to 12.3 ps (332.3 ps against 320 ps), eight of them outputs of hold buffers (93,303 hold buffers); with the repair at global route, an earlier run met slew but failed hold at BC by 28.3 ps at 16 outputs | an output's hold at BC is captured at the WC insertion, 170 ps to 210 ps after the BC tree reaches the launching registers, so every output needs hold buffers, and the 60 ps margin that covers them holds for every endpoint; the repair at global route is skipped, so no repair resizes the hold buffers after routing, and with it the global route's estimate of the BC tree, 50 ps to 75 ps late, made the repair trade output hold for setup (doc/layout.rst, section 5.1) |
 | In synthesis the port delays stay on the real clock, not on the virtual clock that the layout uses | synthesis counts port delays from the clock at the registers by its own estimate of the clock tree, and a given latency switches that estimate off; with the virtual clock and no latency the job dispatcher's outputs lost the estimated insertion (−224.2 ps) (doc/layout.rst, section 2) |
 | The CI run took 33.9 min against its aim of about half an hour | an earlier run of the same steps took 8.6 min, and two new fabric runs take about 70 s each in Verilator; what made the other steps four times slower was not found |
 | The fabric interface's layout took 1 h 10 min 29 s against the hour that the layout datasheet sets | the 8 cores were shared with a CI run and, for the first 20 minutes, with a second layout, and the run was not repeated alone |
 | The fabric build is laid out only in its fabric interface; its core at 32 ports is not laid out | the build is too large for one layout run (layout datasheet, section 1) |
-| The layouts other than the fabric interface's time both corners with one pair of latencies, taken from the tree after clock tree synthesis of an earlier run, and the routed tree can reach the registers sooner: at the layout size the routed tree reaches the first register at BC after 95.2 ps against the early latency of 105 ps, so the inputs' hold at BC is reported as +122.4 ps where timing from the routed tree gives +112.6 ps | the layout is timed from its own routed tree only where its settings ask for it, and only the fabric interface does; the full size, the dispatcher and the L2 were not timed from their routed trees |
-| The fabric build's synthesis misses the clock by 19.8 ps before repair (TNS −1,074.3 ps), at endpoints of the core's memory lanes (−19.8 ps), drain (−13.3 ps) and lock banks (−13.2 ps), whose RTL did not change | the fabric interface's path from `fab_req_i` into its entry status registers (−2.2 ps) was mended in its RTL, and no endpoint behind `fab_req_i` is now among the 5,000 worst. Synthesis draws the whole build anew for any change of its text and spends on area the slack that its layout estimate calls spare: the estimate now meets the clock with 14 ps to spare instead of 3 ps, the lock banks and the waiter came out 2.1 % and 3.6 % smaller, and the core's worst endpoints went from +25.9 ps (drain) and +58.8 ps (memory lanes) to the figures given. A second form of the mend gave −35.2 ps in the ingress. Two attempts were made, and the core's paths were not changed |
+| The layouts other than the fabric interface's time both corners with one pair of latencies, taken from the tree after clock tree synthesis of an earlier run, and the routed tree can reach the registers sooner than the early latency: an earlier layout at the layout size, under the same constraints, reached its first register at BC after 95.2 ps against the early latency of 105 ps, and timing from its own routed tree gave its inputs' hold at BC 9.8 ps below the reported figure | the layout is timed from its own routed tree only where its settings ask for it, and only the fabric interface does; the layout size, the full size, the dispatcher and the L2 are not timed from their routed trees |
+| The memory lanes' forwarding loop has the least margin of both builds in `make synth` (+14.5 ps in the fabric build, +99.1 ps in the cluster build), and that margin moves from build to build: over the builds of these sources and of the versions that led to them it ranged from −114.2 ps to +127.4 ps, with the lane's RTL unchanged | the loop from the old word through the 64-bit atomic ALU back into the old word has one cycle, because same-word operations issue back to back (specification section 6), so a 64-bit add and a 64-bit compare stay in it. Synthesis trades all the time that its layout estimate calls spare for area and builds such a loop just fast enough by that estimate, and the netlist's timing puts the loop's chains of complex cells some 6 % later (in one build the estimate left 2 ps on the loop and the netlist gave −114.2 ps). A form with one-hot result picks per half and an early 2:1 forward select was two cells shorter but came out no better (−114.2 ps and −55.0 ps, against −10.1 ps for the Kogge-Stone form on the same other sources), and was not kept. The drain, lock bank, waiter, response, ingress and fairness paths that missed or came within 50 ps were mended in their RTL, and each of those units keeps +100 ps or more in both builds (the least, the fabric build's waiter, +103.8 ps) |
 | No simulation splits the capture of a signal that another block's reset moves between clock edges | zero-delay simulation cannot; the rule that each such input reaches one register, or comes from a register without an asynchronous clear, is checked on the netlists by `make crossings`, and `l2_drain_fall_between_edges` checks the L2's accounting for a fall seen at either edge |
 | Gate-level runs have no timing, and `make pnr` runs one cluster test on the netlist | the lock-invariant checker binds into the lock banks, which the flat netlist no longer has |
 | The carry of the 23-bit cycle count into the frame number is never simulated | it needs 8,388,608 cycles without a frame pulse, far longer than any run; it is the one line and branch of the synchronization unit that `make coverage` reports as missed. The other misses, 6 lines and 4 branches, are the L2's (see the L2 coverage line below) |
