@@ -899,7 +899,7 @@ reaches are listed below.
 -----------
 
 The figures below were measured by ``make coverage`` in a CI run on a clean
-clone, over the 11 unit benches, the 64 cluster runs, the 20 fabric runs,
+clone, over the 11 unit benches, the 77 cluster runs, the 22 fabric runs,
 the 42 dispatcher runs and the 64 L2 runs. The last two columns count
 ``rtl/sau_l2*.sv`` alone, first with every run and then with the L2 runs
 alone.
@@ -907,8 +907,8 @@ alone.
 ==========  ==========================  ========================  ========================
 Figure      ``rtl/``                    L2                        L2 runs alone
 ==========  ==========================  ========================  ========================
-Lines       99.8 % (4,255 of 4,262)     99.6 % (1,683 of 1,689)   99.6 % (1,683 of 1,689)
-Branches    99.7 % (1,892 of 1,897)     99.5 % (754 of 758)       99.5 % (754 of 758)
+Lines       99.8 % (4,327 of 4,334)     99.6 % (1,683 of 1,689)   99.6 % (1,683 of 1,689)
+Branches    99.7 % (1,941 of 1,946)     99.5 % (754 of 758)       99.5 % (754 of 758)
 ==========  ==========================  ========================  ========================
 
 All 116 bins of the L2's covergroups are hit, none excluded. The bins

@@ -94,8 +94,8 @@ each step are listed in tools/README.rst.
 | Starvation flag after the limit is exceeded | next cycle | next cycle | `make test` (`fairness_basic`, fairness unit test) |
 | Lock invariants at 4 requesters, 4 locks, 4-bit tickets | proved | proved unbounded (k-induction, k = 3) | `make formal` |
 | Planted test bugs caught | 30, at most 2 waived | 29 caught, 1 proved equivalent (M20) | `make mutants` |
-| Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, the shared L2, and the unit testbenches (the L2 bank's and the RAM wrappers' among them) | 90 % | 99.8 % (4,255 of 4,262) | `make coverage` |
-| Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,892 of 1,897) | `make coverage` |
+| Line coverage of rtl/ that the measured runs reach: both SAU builds, the job dispatcher, the shared L2, and the unit testbenches (the L2 bank's and the RAM wrappers' among them) | 90 % | 99.8 % (4,327 of 4,334) | `make coverage` |
+| Branch coverage of rtl/, the same runs | 90 % | 99.7 % (1,941 of 1,946) | `make coverage` |
 | Functional cover points of the test plan, all three blocks | all hit or excluded with a reason | 495 of 495 bins hit, 2 excluded | `make coverage` |
 | Worst setup slack, cluster build, slow corner, netlist before repair | no negative slack at 2.222 ns | +199.1 ps (+99.1 ps against the period less 100 ps of uncertainty, in the memory lanes' forwarding loop; lock banks +128.5 ps, ingress +179.5 ps, every other unit +258.0 ps or more) | `make synth` |
 | Worst setup slack, fabric build, same conditions | no negative slack at 2.222 ns | +114.5 ps (+14.5 ps against the period less 100 ps, in the memory lanes' forwarding loop, whose margin moves from build to build (known issues); waiter +103.8 ps, lock banks +107.2 ps, fabric interface +149.0 ps, ingress +195.2 ps, every other unit +266.5 ps or more) | `make synth` |
@@ -119,7 +119,7 @@ each step are listed in tools/README.rst.
 | Layout run time and peak memory, full size | within an hour and the machine's memory | 9 min 0 s and 8.7 GiB, 6 threads on shared cores | `make pnr-full` |
 | Fabric interface alone at full size, each corner's ports timed from its own routed tree | every net routed, no negative slack, equivalent to its RTL | 308,878 cells; 498,428 of 498,428 nets routed, no DRC violation, equivalent; setup +56.3 ps at WC and +645.8 ps at BC; hold +75.1 ps and +34.3 ps, inputs' hold +115.3 ps and +106.1 ps, outputs' hold +271.3 ps and +180.2 ps; `rst_ni` recovery +449.4 ps and +1,007.5 ps, removal +294.3 ps and +195.5 ps; 0 slew, capacitance and fanout violations | `make pnr-fabric` |
 | Signals from the other blocks: `drain_ack_i` reaches no output through logic, `time_o` comes from registers without an asynchronous clear | as section 2.1 of the specification states | both builds, every bit | `make crossings` |
-| CI run on 8 cores, all three blocks | about half an hour | 2,034 s (33.9 min) on a clean clone, every step passing: lint 105 s, elab 8 s, test 1,901 s, coverage 20 s, formal 440 s, mutants 2,028 s, in three chains at once, with no other work on the machine (known issues) | `bash .ci/run` |
+| CI run on 8 cores, all three blocks | about half an hour | 801 s (13.4 min) on a clean clone, every step passing: lint 52 s, elab 5 s, test 735 s, coverage 10 s, formal 216 s, mutants 774 s, in three chains at once, with no other work on the machine | `bash .ci/run` |
 
 Synthesis is run with 100 ps of setup uncertainty on the ideal clock, which
 stands in for the clock tree and keeps a margin. Slack against the bare
@@ -315,7 +315,6 @@ response, every L1 read hit and the memory port in every run.
 | Every dispatcher proof takes one launch unit with its queue at the formal size (4 jobs, 2 sources), with the ingress, response unit, monitor and registers replaced by free inputs, and checks accelerator 0 of it | the whole top was not taken into a proof; the properties run as concurrent SVA in every top-level test at full size |
 | The full-size cluster layout misses the slew limit at 12 pins, by up to 12.3 ps (332.3 ps against 320 ps), eight of them outputs of hold buffers (93,303 hold buffers); with the repair at global route, an earlier run met slew but failed hold at BC by 28.3 ps at 16 outputs | an output's hold at BC is captured at the WC insertion, 170 ps to 210 ps after the BC tree reaches the launching registers, so every output needs hold buffers, and the 60 ps margin that covers them holds for every endpoint; the repair at global route is skipped, so no repair resizes the hold buffers after routing, and with it the global route's estimate of the BC tree, 50 ps to 75 ps late, made the repair trade output hold for setup (doc/layout.rst, section 5.1) |
 | In synthesis the port delays stay on the real clock, not on the virtual clock that the layout uses | synthesis counts port delays from the clock at the registers by its own estimate of the clock tree, and a given latency switches that estimate off; with the virtual clock and no latency the job dispatcher's outputs lost the estimated insertion (−224.2 ps) (doc/layout.rst, section 2) |
-| The CI run took 33.9 min against its aim of about half an hour | an earlier run of the same steps took 8.6 min, and two new fabric runs take about 70 s each in Verilator; what made the other steps four times slower was not found |
 | The fabric interface's layout took 1 h 10 min 29 s against the hour that the layout datasheet sets | the 8 cores were shared with a CI run and, for the first 20 minutes, with a second layout, and the run was not repeated alone |
 | The fabric build is laid out only in its fabric interface; its core at 32 ports is not laid out | the build is too large for one layout run (layout datasheet, section 1) |
 | The layouts other than the fabric interface's time both corners with one pair of latencies, taken from the tree after clock tree synthesis of an earlier run, and the routed tree can reach the registers sooner than the early latency: an earlier layout at the layout size, under the same constraints, reached its first register at BC after 95.2 ps against the early latency of 105 ps, and timing from its own routed tree gave its inputs' hold at BC 9.8 ps below the reported figure | the layout is timed from its own routed tree only where its settings ask for it, and only the fabric interface does; the layout size, the full size, the dispatcher and the L2 are not timed from their routed trees |
