@@ -288,11 +288,11 @@ took 2 min 39 s with a peak of 9.4 GiB.
 Twelve pins exceed the slew limit of 320 ps, by up to 12.3 ps (332.3 ps):
 eight are outputs of hold buffers, the worst four among them, and four are
 inputs of other cells. The repair at global route is skipped (section 3),
-and no later repair resizes the hold buffers. With that repair, an earlier run failed hold at BC at 16
-outputs (−28.3 ps): the global route's estimate of the clock tree at BC is
-50 ps to 75 ps later than that of the routed layout, so the repair saw the
-outputs with the least setup slack fail setup, took out and upsized their
-hold buffers, and found hold met. The 60 ps margin holds for every
+and no later repair resizes the hold buffers. With that repair, an earlier
+run failed hold at BC at 16 outputs (−28.3 ps): the global route's estimate
+of the clock tree at BC is 50 ps to 75 ps later than that of the routed
+layout, so the repair saw the outputs with the least setup slack fail setup,
+took out and upsized their hold buffers, and found hold met. The 60 ps margin holds for every
 endpoint, which is why the run inserts some 93,000 hold buffers. The
 outputs' hold at BC is captured at the WC insertion (section 2), 170 ps to
 210 ps after the tree at BC reaches the launching registers, so every
