@@ -657,6 +657,13 @@ module sau_fairness
   // verilog_format: on
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_lane_check
+    for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+      localparam int unsigned Members = (s == NumSlices - 1) ? NumItems - s * SliceSize : SliceSize;
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) g_part[k].part_sum[s] <= PartW'(Members))
+      else $error("slice sum %0d of lane %0d above its %0d items", g_part[k].part_sum[s], k, Members);
+    end
+
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_total_q[k] <= TotalW'(NumItems))
     else $error("lane %0d total %0d above its %0d items", k, lane_total_q[k], NumItems);
 
